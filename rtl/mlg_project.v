@@ -49,6 +49,8 @@ module mlg_project #(
   localparam SCALE_SHIFT = 4;
   localparam PAIR_SUM_W = CENTERED_W + 1;
   localparam NUM_PROJ = SIG_W;
+  localparam PROJ_LOW_W = 14;
+  localparam PROJ_HIGH_W = PROJ_W - PROJ_LOW_W;
 
   input wire clk;
   input wire rst_n;
@@ -122,11 +124,12 @@ module mlg_project #(
 
   // Stage 4: projection accumulators
   reg                      enc_valid_s4;
+  reg                      enc_first_s4;
   reg  [   PAIR_SEL_W-1:0] enc_pair_s4;
   reg  [   PAIR_SUM_W-1:0] enc_pair_sum_s4;
   reg  [   PAIR_SUM_W-1:0] enc_pair_diff_s4;
   reg  [       PRNG_W-1:0] enc_sign_low_s4;
-  reg  [       PRNG_W-1:0] enc_sign_high_s4;
+  reg  [       PRNG_W-1:0] enc_diff_sel_s4;
 
   // Stage 5: signs
   reg                      enc_valid_s5;
@@ -273,42 +276,63 @@ module mlg_project #(
   // Pair sum and difference, shared by all projections
   always @(posedge clk) begin
     enc_pair_s4 <= enc_pair_s3;
+    enc_first_s4 <= (enc_pair_s3 == FIRST_PAIR);
     enc_pair_sum_s4 <= {enc_center_low_s3[CENTERED_W-1], enc_center_low_s3} +
         {enc_center_high_s3[CENTERED_W-1], enc_center_high_s3};
     enc_pair_diff_s4 <= {enc_center_low_s3[CENTERED_W-1], enc_center_low_s3} -
         {enc_center_high_s3[CENTERED_W-1], enc_center_high_s3};
     enc_sign_low_s4 <= enc_gen_low_s3;
-    enc_sign_high_s4 <= enc_gen_high_s3;
+    enc_diff_sel_s4 <= enc_gen_low_s3 ^ enc_gen_high_s3;
   end
 
   // Projection accumulators. With matrix signs a (column 2k) and b (column
   // 2k+1), the term is +-(Da + Db) when a equals b and +-(Da - Db) otherwise,
   // negated when a is -1.
+  //
+  // Each accumulator is split into a low and a high part, and the carry out
+  // of the low part reaches the high part one pair later, which halves the
+  // carry chain. The last carry is added where the sign is taken.
   genvar proj;
   generate
     for (proj = 0; proj < NUM_PROJ; proj = proj + 1) begin : g_proj
-      wire                  enc_use_diff_s4;
-      wire                  enc_negate_s4;
-      wire [PAIR_SUM_W-1:0] enc_pick_s4;
-      wire [    PROJ_W-1:0] enc_term_s4;
-      wire [    PROJ_W-1:0] enc_base_s4;
-      reg  [    PROJ_W-1:0] enc_proj_r;
+      wire                   enc_use_diff_s4;
+      wire                   enc_negate_s4;
+      wire [ PAIR_SUM_W-1:0] enc_pick_s4;
+      wire [     PROJ_W-1:0] enc_term_s4;
+      wire [ PROJ_LOW_W-1:0] enc_low_base_s4;
+      wire [PROJ_HIGH_W-1:0] enc_high_base_s4;
+      wire                   enc_carry_in_s4;
+      wire [   PROJ_LOW_W:0] enc_low_sum_s4;
+      wire [PROJ_HIGH_W-1:0] enc_high_s5;
+      reg  [ PROJ_LOW_W-1:0] enc_low_r;
+      reg  [PROJ_HIGH_W-1:0] enc_high_r;
+      reg                    enc_carry_r;
 
-      assign enc_use_diff_s4 = enc_sign_low_s4[proj] ^ enc_sign_high_s4[proj];
+      assign enc_use_diff_s4 = enc_diff_sel_s4[proj];
       assign enc_negate_s4 = enc_sign_low_s4[proj];
       assign enc_pick_s4 = enc_use_diff_s4 ? enc_pair_diff_s4 : enc_pair_sum_s4;
       assign enc_term_s4 = {{(PROJ_W - PAIR_SUM_W) {enc_pick_s4[PAIR_SUM_W-1]}}, enc_pick_s4} ^
           {PROJ_W{enc_negate_s4}};
-      assign enc_base_s4 = (enc_pair_s4 == FIRST_PAIR) ? {PROJ_W{1'b0}} : enc_proj_r;
+
+      // Split sum, restarted at the first pair
+      assign enc_low_base_s4 = enc_first_s4 ? {PROJ_LOW_W{1'b0}} : enc_low_r;
+      assign enc_high_base_s4 = enc_first_s4 ? {PROJ_HIGH_W{1'b0}} : enc_high_r;
+      assign enc_carry_in_s4 = ~enc_first_s4 & enc_carry_r;
+      assign enc_low_sum_s4 = {1'b0, enc_low_base_s4} + {1'b0, enc_term_s4[PROJ_LOW_W-1:0]} +
+          {{PROJ_LOW_W{1'b0}}, enc_negate_s4};
 
       always @(posedge clk) begin
         if (enc_valid_s4) begin
-          enc_proj_r <= enc_base_s4 + enc_term_s4 + {{(PROJ_W - 1) {1'b0}}, enc_negate_s4};
+          enc_low_r <= enc_low_sum_s4[PROJ_LOW_W-1:0];
+          enc_carry_r <= enc_low_sum_s4[PROJ_LOW_W];
+          enc_high_r  <= enc_high_base_s4 + enc_term_s4[PROJ_W-1:PROJ_LOW_W] +
+              {{(PROJ_HIGH_W - 1) {1'b0}}, enc_carry_in_s4};
         end
       end
 
       // Signature bit: projection strictly positive
-      assign enc_res_sig[proj] = ~enc_proj_r[PROJ_W-1] & (|enc_proj_r);
+      assign enc_high_s5 = enc_high_r + {{(PROJ_HIGH_W - 1) {1'b0}}, enc_carry_r};
+      assign enc_res_sig[proj] = ~enc_high_s5[PROJ_HIGH_W-1] & ((|enc_high_s5) | (|enc_low_r));
     end
   endgenerate
 
