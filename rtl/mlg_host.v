@@ -6,135 +6,255 @@ module mlg_host #(
     parameter NUM_CHANNELS = 4,
     parameter BANK_DEPTH   = 4096
 ) (
-    input wire clk,
-    input wire rst_n,
-    // APB4
-    input wire [11:0] apb_paddr,
-    input wire apb_psel,
-    input wire apb_penable,
-    input wire apb_pwrite,
-    input wire [31:0] apb_pwdata,
-    input wire [3:0] apb_pstrb,
-    input wire [2:0] apb_pprot,
-    output wire [31:0] apb_prdata,
-    output wire apb_pready,
-    output wire apb_pslverr,
-    // AXI4 window
-    input wire [3:0] axi_awid,
-    input wire [17:0] axi_awaddr,
-    input wire [7:0] axi_awlen,
-    input wire [2:0] axi_awsize,
-    input wire [1:0] axi_awburst,
-    input wire axi_awvalid,
-    output wire axi_awready,
-    input wire [63:0] axi_wdata,
-    input wire [7:0] axi_wstrb,
-    input wire axi_wlast,
-    input wire axi_wvalid,
-    output wire axi_wready,
-    output wire [3:0] axi_bid,
-    output wire [1:0] axi_bresp,
-    output wire axi_bvalid,
-    input wire axi_bready,
-    input wire [3:0] axi_arid,
-    input wire [17:0] axi_araddr,
-    input wire [7:0] axi_arlen,
-    input wire [2:0] axi_arsize,
-    input wire [1:0] axi_arburst,
-    input wire axi_arvalid,
-    output wire axi_arready,
-    output wire [3:0] axi_rid,
-    output wire [63:0] axi_rdata,
-    output wire [1:0] axi_rresp,
-    output wire axi_rlast,
-    output wire axi_rvalid,
-    input wire axi_rready,
-    // interrupts
-    output wire irq_error,
-    output wire irq_event,
-    // memory host ports, one per bank
-    output wire [7:0] hst_req_valid,
-    input wire [7:0] hst_req_ready,
-    output wire [7:0] hst_req_write,
-    output wire [8*$clog2(BANK_DEPTH)-1:0] hst_req_row,
-    output wire [8*64-1:0] hst_req_wdata,
-    input wire [7:0] hst_rsp_valid,
-    input wire [8*64-1:0] hst_rsp_data,
-    input wire [7:0] hst_rsp_corrected,
-    input wire [7:0] hst_rsp_uncorrectable,
-    // channel configuration
-    output wire [NUM_CHANNELS-1:0] cfg_enable,
-    output wire [NUM_CHANNELS*7-1:0] cfg_width_tiles,
-    output wire [NUM_CHANNELS*7-1:0] cfg_height_tiles,
-    output wire [NUM_CHANNELS*12-1:0] cfg_sat_level,
-    output wire [NUM_CHANNELS*12-1:0] cfg_fill,
-    output wire [NUM_CHANNELS*512-1:0] cfg_dead_table,
-    output wire [NUM_CHANNELS*54-1:0] cfg_frame_cfg,
-    output wire [NUM_CHANNELS*32-1:0] cfg_proj_seed,
-    output wire [NUM_CHANNELS*32-1:0] cfg_hash_seed,
-    output wire [NUM_CHANNELS*4-1:0] cfg_bands,
-    output wire [NUM_CHANNELS*2-1:0] cfg_kcode,
-    output wire [NUM_CHANNELS*5-1:0] cfg_part_base,
-    output wire [NUM_CHANNELS*3-1:0] cfg_part_size,
-    output wire [NUM_CHANNELS*16-1:0] cfg_token_rate,
-    output wire [NUM_CHANNELS*16-1:0] cfg_token_depth,
-    output wire [NUM_CHANNELS*11-1:0] cfg_apid,
-    // global configuration
-    output wire [63:0] cfg_slot_table,
-    output wire [15:0] cfg_scrub_interval,
-    output wire cfg_scrub_en,
-    // channel control
-    output wire [NUM_CHANNELS-1:0] hst_clear_start,
-    output wire [NUM_CHANNELS-1:0] hst_wdg_fire,
-    output wire [NUM_CHANNELS-1:0] hst_degraded,
-    // unit events and state
-    input wire [NUM_CHANNELS-1:0] ing_err_valid,
-    input wire [NUM_CHANNELS*3-1:0] ing_err_kind,
-    input wire [NUM_CHANNELS-1:0] ing_sof_taken,
-    input wire [NUM_CHANNELS-1:0] ing_in_frame,
-    input wire [NUM_CHANNELS-1:0] ing_pix_accepted,
-    input wire [NUM_CHANNELS-1:0] enc_overrun,
-    input wire [NUM_CHANNELS-1:0] enc_busy,
-    input wire [NUM_CHANNELS-1:0] lrn_active_half,
-    input wire [NUM_CHANNELS-1:0] lrn_shadow_on,
-    input wire [NUM_CHANNELS-1:0] lrn_busy,
-    input wire [NUM_CHANNELS-1:0] lrn_insert,
-    input wire [NUM_CHANNELS*4-1:0] lrn_lookup_corr_cnt,
-    input wire [NUM_CHANNELS*4-1:0] lrn_lookup_unc_cnt,
-    input wire [NUM_CHANNELS*4-1:0] lrn_insert_corr_cnt,
-    input wire [NUM_CHANNELS*4-1:0] lrn_insert_unc_cnt,
-    input wire [NUM_CHANNELS-1:0] lrn_swap,
-    input wire [NUM_CHANNELS-1:0] lrn_swap_deferred,
-    input wire [NUM_CHANNELS-1:0] lrn_swap_pending,
-    input wire [NUM_CHANNELS-1:0] lrn_tmr_fix,
-    input wire [NUM_CHANNELS-1:0] sco_tile,
-    input wire [NUM_CHANNELS-1:0] sco_trigger,
-    input wire [NUM_CHANNELS-1:0] sco_trigger_rise,
-    input wire [NUM_CHANNELS*16-1:0] sco_max_latency,
-    input wire [NUM_CHANNELS-1:0] sco_tmr_fix,
-    input wire [NUM_CHANNELS-1:0] tlm_packet_sent,
-    input wire [NUM_CHANNELS-1:0] tlm_token_drop,
-    input wire [NUM_CHANNELS-1:0] tlm_bp_drop,
-    input wire [NUM_CHANNELS-1:0] tlm_frame_done,
-    input wire [NUM_CHANNELS-1:0] tlm_frame_aborted,
-    input wire [NUM_CHANNELS-1:0] scb_clear_busy,
-    input wire [NUM_CHANNELS-1:0] scb_degraded_set,
-    input wire [NUM_CHANNELS-1:0] mem_ch_busy,
-    input wire scb_init_done,
-    input wire scb_corrected,
-    input wire scb_uncorrectable,
-    input wire scb_pass_done
+    clk,
+    rst_n,
+    apb_paddr,
+    apb_psel,
+    apb_penable,
+    apb_pwrite,
+    apb_pwdata,
+    apb_pstrb,
+    apb_pprot,
+    apb_prdata,
+    apb_pready,
+    apb_pslverr,
+    axi_awid,
+    axi_awaddr,
+    axi_awlen,
+    axi_awsize,
+    axi_awburst,
+    axi_awvalid,
+    axi_awready,
+    axi_wdata,
+    axi_wstrb,
+    axi_wlast,
+    axi_wvalid,
+    axi_wready,
+    axi_bid,
+    axi_bresp,
+    axi_bvalid,
+    axi_bready,
+    axi_arid,
+    axi_araddr,
+    axi_arlen,
+    axi_arsize,
+    axi_arburst,
+    axi_arvalid,
+    axi_arready,
+    axi_rid,
+    axi_rdata,
+    axi_rresp,
+    axi_rlast,
+    axi_rvalid,
+    axi_rready,
+    irq_error,
+    irq_event,
+    hst_req_valid,
+    hst_req_ready,
+    hst_req_write,
+    hst_req_row,
+    hst_req_wdata,
+    hst_rsp_valid,
+    hst_rsp_data,
+    hst_rsp_corrected,
+    hst_rsp_uncorrectable,
+    cfg_enable,
+    cfg_width_tiles,
+    cfg_height_tiles,
+    cfg_sat_level,
+    cfg_fill,
+    cfg_dead_table,
+    cfg_frame_cfg,
+    cfg_proj_seed,
+    cfg_hash_seed,
+    cfg_bands,
+    cfg_kcode,
+    cfg_part_base,
+    cfg_part_size,
+    cfg_token_rate,
+    cfg_token_depth,
+    cfg_apid,
+    cfg_slot_table,
+    cfg_scrub_interval,
+    cfg_scrub_en,
+    hst_clear_start,
+    hst_wdg_fire,
+    hst_degraded,
+    ing_err_valid,
+    ing_err_kind,
+    ing_sof_taken,
+    ing_in_frame,
+    ing_pix_accepted,
+    enc_overrun,
+    enc_busy,
+    lrn_active_half,
+    lrn_shadow_on,
+    lrn_busy,
+    lrn_insert,
+    lrn_lookup_corr_cnt,
+    lrn_lookup_unc_cnt,
+    lrn_insert_corr_cnt,
+    lrn_insert_unc_cnt,
+    lrn_swap,
+    lrn_swap_deferred,
+    lrn_swap_pending,
+    lrn_tmr_fix,
+    sco_tile,
+    sco_trigger,
+    sco_trigger_rise,
+    sco_max_latency,
+    sco_tmr_fix,
+    tlm_packet_sent,
+    tlm_token_drop,
+    tlm_bp_drop,
+    tlm_frame_done,
+    tlm_frame_aborted,
+    scb_clear_busy,
+    scb_degraded_set,
+    mem_ch_busy,
+    scb_init_done,
+    scb_corrected,
+    scb_uncorrectable,
+    scb_pass_done
 );
 
-  localparam WORD_W = 32;
-  localparam CH_FIX_W = 6;
+  `include "mlg_params.vh"
+  `include "mlg_regs.vh"
+
+
+  input wire clk;
+  input wire rst_n;
+
+  // APB4
+  input wire [REG_ADDR_W-1:0] apb_paddr;
+  input wire apb_psel;
+  input wire apb_penable;
+  input wire apb_pwrite;
+  input wire [REG_DATA_W-1:0] apb_pwdata;
+  input wire [APB_STRB_W-1:0] apb_pstrb;
+  input wire [APB_PROT_W-1:0] apb_pprot;
+  output wire [REG_DATA_W-1:0] apb_prdata;
+  output wire apb_pready;
+  output wire apb_pslverr;
+
+  // AXI4 window
+  input wire [AXI_ID_W-1:0] axi_awid;
+  input wire [AXI_ADDR_W-1:0] axi_awaddr;
+  input wire [AXI_LEN_W-1:0] axi_awlen;
+  input wire [AXI_SIZE_W-1:0] axi_awsize;
+  input wire [AXI_BURST_W-1:0] axi_awburst;
+  input wire axi_awvalid;
+  output wire axi_awready;
+  input wire [AXI_DATA_W-1:0] axi_wdata;
+  input wire [AXI_STRB_W-1:0] axi_wstrb;
+  input wire axi_wlast;
+  input wire axi_wvalid;
+  output wire axi_wready;
+  output wire [AXI_ID_W-1:0] axi_bid;
+  output wire [AXI_RESP_W-1:0] axi_bresp;
+  output wire axi_bvalid;
+  input wire axi_bready;
+  input wire [AXI_ID_W-1:0] axi_arid;
+  input wire [AXI_ADDR_W-1:0] axi_araddr;
+  input wire [AXI_LEN_W-1:0] axi_arlen;
+  input wire [AXI_SIZE_W-1:0] axi_arsize;
+  input wire [AXI_BURST_W-1:0] axi_arburst;
+  input wire axi_arvalid;
+  output wire axi_arready;
+  output wire [AXI_ID_W-1:0] axi_rid;
+  output wire [AXI_DATA_W-1:0] axi_rdata;
+  output wire [AXI_RESP_W-1:0] axi_rresp;
+  output wire axi_rlast;
+  output wire axi_rvalid;
+  input wire axi_rready;
+
+  // Interrupts
+  output wire irq_error;
+  output wire irq_event;
+
+  // Memory host ports, one per bank
+  output wire [NUM_BANKS-1:0] hst_req_valid;
+  input wire [NUM_BANKS-1:0] hst_req_ready;
+  output wire [NUM_BANKS-1:0] hst_req_write;
+  output wire [NUM_BANKS*BANK_ADDR_W-1:0] hst_req_row;
+  output wire [NUM_BANKS*DATA_W-1:0] hst_req_wdata;
+  input wire [NUM_BANKS-1:0] hst_rsp_valid;
+  input wire [NUM_BANKS*DATA_W-1:0] hst_rsp_data;
+  input wire [NUM_BANKS-1:0] hst_rsp_corrected;
+  input wire [NUM_BANKS-1:0] hst_rsp_uncorrectable;
+
+  // Channel configuration
+  output wire [NUM_CHANNELS-1:0] cfg_enable;
+  output wire [NUM_CHANNELS*FRAME_TILES_W-1:0] cfg_width_tiles;
+  output wire [NUM_CHANNELS*FRAME_TILES_W-1:0] cfg_height_tiles;
+  output wire [NUM_CHANNELS*PIX_W-1:0] cfg_sat_level;
+  output wire [NUM_CHANNELS*PIX_W-1:0] cfg_fill;
+  output wire [NUM_CHANNELS*DEAD_TABLE_W-1:0] cfg_dead_table;
+  output wire [NUM_CHANNELS*FCFG_W-1:0] cfg_frame_cfg;
+  output wire [NUM_CHANNELS*PRNG_SEED_W-1:0] cfg_proj_seed;
+  output wire [NUM_CHANNELS*PRNG_SEED_W-1:0] cfg_hash_seed;
+  output wire [NUM_CHANNELS*BAND_CNT_W-1:0] cfg_bands;
+  output wire [NUM_CHANNELS*K_CODE_W-1:0] cfg_kcode;
+  output wire [NUM_CHANNELS*PART_BASE_W-1:0] cfg_part_base;
+  output wire [NUM_CHANNELS*PART_SIZE_W-1:0] cfg_part_size;
+  output wire [NUM_CHANNELS*TOKEN_CFG_W-1:0] cfg_token_rate;
+  output wire [NUM_CHANNELS*TOKEN_CFG_W-1:0] cfg_token_depth;
+  output wire [NUM_CHANNELS*APID_W-1:0] cfg_apid;
+
+  // Global configuration
+  output wire [SLOT_TABLE_W-1:0] cfg_slot_table;
+  output wire [SCRUB_INTERVAL_W-1:0] cfg_scrub_interval;
+  output wire cfg_scrub_en;
+
+  // Channel control
+  output wire [NUM_CHANNELS-1:0] hst_clear_start;
+  output wire [NUM_CHANNELS-1:0] hst_wdg_fire;
+  output wire [NUM_CHANNELS-1:0] hst_degraded;
+
+  // Unit events and state
+  input wire [NUM_CHANNELS-1:0] ing_err_valid;
+  input wire [NUM_CHANNELS*MAL_W-1:0] ing_err_kind;
+  input wire [NUM_CHANNELS-1:0] ing_sof_taken;
+  input wire [NUM_CHANNELS-1:0] ing_in_frame;
+  input wire [NUM_CHANNELS-1:0] ing_pix_accepted;
+  input wire [NUM_CHANNELS-1:0] enc_overrun;
+  input wire [NUM_CHANNELS-1:0] enc_busy;
+  input wire [NUM_CHANNELS-1:0] lrn_active_half;
+  input wire [NUM_CHANNELS-1:0] lrn_shadow_on;
+  input wire [NUM_CHANNELS-1:0] lrn_busy;
+  input wire [NUM_CHANNELS-1:0] lrn_insert;
+  input wire [NUM_CHANNELS*BAND_CNT_W-1:0] lrn_lookup_corr_cnt;
+  input wire [NUM_CHANNELS*BAND_CNT_W-1:0] lrn_lookup_unc_cnt;
+  input wire [NUM_CHANNELS*BAND_CNT_W-1:0] lrn_insert_corr_cnt;
+  input wire [NUM_CHANNELS*BAND_CNT_W-1:0] lrn_insert_unc_cnt;
+  input wire [NUM_CHANNELS-1:0] lrn_swap;
+  input wire [NUM_CHANNELS-1:0] lrn_swap_deferred;
+  input wire [NUM_CHANNELS-1:0] lrn_swap_pending;
+  input wire [NUM_CHANNELS-1:0] lrn_tmr_fix;
+  input wire [NUM_CHANNELS-1:0] sco_tile;
+  input wire [NUM_CHANNELS-1:0] sco_trigger;
+  input wire [NUM_CHANNELS-1:0] sco_trigger_rise;
+  input wire [NUM_CHANNELS*LATENCY_W-1:0] sco_max_latency;
+  input wire [NUM_CHANNELS-1:0] sco_tmr_fix;
+  input wire [NUM_CHANNELS-1:0] tlm_packet_sent;
+  input wire [NUM_CHANNELS-1:0] tlm_token_drop;
+  input wire [NUM_CHANNELS-1:0] tlm_bp_drop;
+  input wire [NUM_CHANNELS-1:0] tlm_frame_done;
+  input wire [NUM_CHANNELS-1:0] tlm_frame_aborted;
+  input wire [NUM_CHANNELS-1:0] scb_clear_busy;
+  input wire [NUM_CHANNELS-1:0] scb_degraded_set;
+  input wire [NUM_CHANNELS-1:0] mem_ch_busy;
+  input wire scb_init_done;
+  input wire scb_corrected;
+  input wire scb_uncorrectable;
+  input wire scb_pass_done;
 
   // Channel register blocks
   wire [NUM_CHANNELS-1:0] hst_ch_wr_en;
-  wire [7:0] hst_wr_offset;
-  wire [WORD_W-1:0] hst_wr_data;
-  wire [7:0] hst_rd_offset;
-  wire [NUM_CHANNELS*WORD_W-1:0] hst_ch_rd_data;
+  wire [CH_BLOCK_SHIFT-1:0] hst_wr_offset;
+  wire [REG_DATA_W-1:0] hst_wr_data;
+  wire [CH_BLOCK_SHIFT-1:0] hst_rd_offset;
+  wire [NUM_CHANNELS*REG_DATA_W-1:0] hst_ch_rd_data;
   wire [NUM_CHANNELS-1:0] hst_busy;
   wire [NUM_CHANNELS*CH_FIX_W-1:0] hst_ch_tmr_fix_cnt;
 
@@ -152,11 +272,11 @@ module mlg_host #(
           .hst_wr_offset(hst_wr_offset),
           .hst_wr_data(hst_wr_data),
           .hst_rd_offset(hst_rd_offset),
-          .hst_rd_data(hst_ch_rd_data[ch*32+:32]),
+          .hst_rd_data(hst_ch_rd_data[ch*REG_DATA_W+:REG_DATA_W]),
           .hst_busy(hst_busy[ch]),
-          .hst_tmr_fix_cnt(hst_ch_tmr_fix_cnt[ch*6+:6]),
+          .hst_tmr_fix_cnt(hst_ch_tmr_fix_cnt[ch*CH_FIX_W+:CH_FIX_W]),
           .ing_err_valid(ing_err_valid[ch]),
-          .ing_err_kind(ing_err_kind[ch*3+:3]),
+          .ing_err_kind(ing_err_kind[ch*MAL_W+:MAL_W]),
           .ing_sof_taken(ing_sof_taken[ch]),
           .ing_in_frame(ing_in_frame[ch]),
           .ing_pix_accepted(ing_pix_accepted[ch]),
@@ -166,16 +286,16 @@ module mlg_host #(
           .lrn_shadow_on(lrn_shadow_on[ch]),
           .lrn_busy(lrn_busy[ch]),
           .lrn_insert(lrn_insert[ch]),
-          .lrn_lookup_corr_cnt(lrn_lookup_corr_cnt[ch*4+:4]),
-          .lrn_lookup_unc_cnt(lrn_lookup_unc_cnt[ch*4+:4]),
-          .lrn_insert_corr_cnt(lrn_insert_corr_cnt[ch*4+:4]),
-          .lrn_insert_unc_cnt(lrn_insert_unc_cnt[ch*4+:4]),
+          .lrn_lookup_corr_cnt(lrn_lookup_corr_cnt[ch*BAND_CNT_W+:BAND_CNT_W]),
+          .lrn_lookup_unc_cnt(lrn_lookup_unc_cnt[ch*BAND_CNT_W+:BAND_CNT_W]),
+          .lrn_insert_corr_cnt(lrn_insert_corr_cnt[ch*BAND_CNT_W+:BAND_CNT_W]),
+          .lrn_insert_unc_cnt(lrn_insert_unc_cnt[ch*BAND_CNT_W+:BAND_CNT_W]),
           .lrn_swap(lrn_swap[ch]),
           .lrn_swap_deferred(lrn_swap_deferred[ch]),
           .lrn_swap_pending(lrn_swap_pending[ch]),
           .sco_tile(sco_tile[ch]),
           .sco_trigger(sco_trigger[ch]),
-          .sco_max_latency(sco_max_latency[ch*16+:16]),
+          .sco_max_latency(sco_max_latency[ch*LATENCY_W+:LATENCY_W]),
           .tlm_packet_sent(tlm_packet_sent[ch]),
           .tlm_token_drop(tlm_token_drop[ch]),
           .tlm_bp_drop(tlm_bp_drop[ch]),
@@ -185,21 +305,21 @@ module mlg_host #(
           .scb_degraded_set(scb_degraded_set[ch]),
           .mem_ch_busy(mem_ch_busy[ch]),
           .cfg_enable(cfg_enable[ch]),
-          .cfg_width_tiles(cfg_width_tiles[ch*7+:7]),
-          .cfg_height_tiles(cfg_height_tiles[ch*7+:7]),
-          .cfg_sat_level(cfg_sat_level[ch*12+:12]),
-          .cfg_fill(cfg_fill[ch*12+:12]),
-          .cfg_dead_table(cfg_dead_table[ch*512+:512]),
-          .cfg_frame_cfg(cfg_frame_cfg[ch*54+:54]),
-          .cfg_proj_seed(cfg_proj_seed[ch*32+:32]),
-          .cfg_hash_seed(cfg_hash_seed[ch*32+:32]),
-          .cfg_bands(cfg_bands[ch*4+:4]),
-          .cfg_kcode(cfg_kcode[ch*2+:2]),
-          .cfg_part_base(cfg_part_base[ch*5+:5]),
-          .cfg_part_size(cfg_part_size[ch*3+:3]),
-          .cfg_token_rate(cfg_token_rate[ch*16+:16]),
-          .cfg_token_depth(cfg_token_depth[ch*16+:16]),
-          .cfg_apid(cfg_apid[ch*11+:11]),
+          .cfg_width_tiles(cfg_width_tiles[ch*FRAME_TILES_W+:FRAME_TILES_W]),
+          .cfg_height_tiles(cfg_height_tiles[ch*FRAME_TILES_W+:FRAME_TILES_W]),
+          .cfg_sat_level(cfg_sat_level[ch*PIX_W+:PIX_W]),
+          .cfg_fill(cfg_fill[ch*PIX_W+:PIX_W]),
+          .cfg_dead_table(cfg_dead_table[ch*DEAD_TABLE_W+:DEAD_TABLE_W]),
+          .cfg_frame_cfg(cfg_frame_cfg[ch*FCFG_W+:FCFG_W]),
+          .cfg_proj_seed(cfg_proj_seed[ch*PRNG_SEED_W+:PRNG_SEED_W]),
+          .cfg_hash_seed(cfg_hash_seed[ch*PRNG_SEED_W+:PRNG_SEED_W]),
+          .cfg_bands(cfg_bands[ch*BAND_CNT_W+:BAND_CNT_W]),
+          .cfg_kcode(cfg_kcode[ch*K_CODE_W+:K_CODE_W]),
+          .cfg_part_base(cfg_part_base[ch*PART_BASE_W+:PART_BASE_W]),
+          .cfg_part_size(cfg_part_size[ch*PART_SIZE_W+:PART_SIZE_W]),
+          .cfg_token_rate(cfg_token_rate[ch*TOKEN_CFG_W+:TOKEN_CFG_W]),
+          .cfg_token_depth(cfg_token_depth[ch*TOKEN_CFG_W+:TOKEN_CFG_W]),
+          .cfg_apid(cfg_apid[ch*APID_W+:APID_W]),
           .hst_clear_start(hst_clear_start[ch]),
           .hst_wdg_fire(hst_wdg_fire[ch]),
           .hst_degraded(hst_degraded[ch])

@@ -7,72 +7,121 @@
 module mlg_host_axi #(
     parameter BANK_DEPTH = 4096
 ) (
-    input  wire                            clk,
-    input  wire                            rst_n,
-    input  wire                            hst_init_done,
-    // write address
-    input  wire [                     3:0] axi_awid,
-    input  wire [                    17:0] axi_awaddr,
-    input  wire [                     7:0] axi_awlen,
-    input  wire [                     2:0] axi_awsize,
-    input  wire [                     1:0] axi_awburst,
-    input  wire                            axi_awvalid,
-    output wire                            axi_awready,
-    // write data
-    input  wire [                    63:0] axi_wdata,
-    input  wire [                     7:0] axi_wstrb,
-    input  wire                            axi_wvalid,
-    output wire                            axi_wready,
-    // write response
-    output wire [                     3:0] axi_bid,
-    output wire [                     1:0] axi_bresp,
-    output wire                            axi_bvalid,
-    input  wire                            axi_bready,
-    // read address
-    input  wire [                     3:0] axi_arid,
-    input  wire [                    17:0] axi_araddr,
-    input  wire [                     7:0] axi_arlen,
-    input  wire [                     2:0] axi_arsize,
-    input  wire [                     1:0] axi_arburst,
-    input  wire                            axi_arvalid,
-    output wire                            axi_arready,
-    // read data
-    output wire [                     3:0] axi_rid,
-    output wire [                    63:0] axi_rdata,
-    output wire [                     1:0] axi_rresp,
-    output wire                            axi_rlast,
-    output wire                            axi_rvalid,
-    input  wire                            axi_rready,
-    // memory host ports, one per bank
-    output wire [                     7:0] hst_req_valid,
-    input  wire [                     7:0] hst_req_ready,
-    output wire [                     7:0] hst_req_write,
-    output wire [8*$clog2(BANK_DEPTH)-1:0] hst_req_row,
-    output wire [                8*64-1:0] hst_req_wdata,
-    input  wire [                     7:0] hst_rsp_valid,
-    input  wire [                8*64-1:0] hst_rsp_data,
-    input  wire [                     7:0] hst_rsp_corrected,
-    input  wire [                     7:0] hst_rsp_uncorrectable,
-    // events
-    output wire                            hst_axi_corrected,
-    output wire                            hst_axi_uncorrectable,
-    output wire                            hst_axi_wr_error,
-    output wire                            hst_axi_rd_error
+    clk,
+    rst_n,
+    hst_init_done,
+    axi_awid,
+    axi_awaddr,
+    axi_awlen,
+    axi_awsize,
+    axi_awburst,
+    axi_awvalid,
+    axi_awready,
+    axi_wdata,
+    axi_wstrb,
+    axi_wvalid,
+    axi_wready,
+    axi_bid,
+    axi_bresp,
+    axi_bvalid,
+    axi_bready,
+    axi_arid,
+    axi_araddr,
+    axi_arlen,
+    axi_arsize,
+    axi_arburst,
+    axi_arvalid,
+    axi_arready,
+    axi_rid,
+    axi_rdata,
+    axi_rresp,
+    axi_rlast,
+    axi_rvalid,
+    axi_rready,
+    hst_req_valid,
+    hst_req_ready,
+    hst_req_write,
+    hst_req_row,
+    hst_req_wdata,
+    hst_rsp_valid,
+    hst_rsp_data,
+    hst_rsp_corrected,
+    hst_rsp_uncorrectable,
+    hst_axi_corrected,
+    hst_axi_uncorrectable,
+    hst_axi_wr_error,
+    hst_axi_rd_error
 );
 
   `include "mlg_params.vh"
 
-  localparam ID_W = 4;
-  localparam ADDR_W = 18;
+  input wire clk;
+  input wire rst_n;
+  input wire hst_init_done;
+
+  // Write address
+  input wire [AXI_ID_W-1:0] axi_awid;
+  input wire [AXI_ADDR_W-1:0] axi_awaddr;
+  input wire [AXI_LEN_W-1:0] axi_awlen;
+  input wire [AXI_SIZE_W-1:0] axi_awsize;
+  input wire [AXI_BURST_W-1:0] axi_awburst;
+  input wire axi_awvalid;
+  output wire axi_awready;
+
+  // Write data
+  input wire [AXI_DATA_W-1:0] axi_wdata;
+  input wire [AXI_STRB_W-1:0] axi_wstrb;
+  input wire axi_wvalid;
+  output wire axi_wready;
+
+  // Write response
+  output wire [AXI_ID_W-1:0] axi_bid;
+  output wire [AXI_RESP_W-1:0] axi_bresp;
+  output wire axi_bvalid;
+  input wire axi_bready;
+
+  // Read address
+  input wire [AXI_ID_W-1:0] axi_arid;
+  input wire [AXI_ADDR_W-1:0] axi_araddr;
+  input wire [AXI_LEN_W-1:0] axi_arlen;
+  input wire [AXI_SIZE_W-1:0] axi_arsize;
+  input wire [AXI_BURST_W-1:0] axi_arburst;
+  input wire axi_arvalid;
+  output wire axi_arready;
+
+  // Read data
+  output wire [AXI_ID_W-1:0] axi_rid;
+  output wire [AXI_DATA_W-1:0] axi_rdata;
+  output wire [AXI_RESP_W-1:0] axi_rresp;
+  output wire axi_rlast;
+  output wire axi_rvalid;
+  input wire axi_rready;
+
+  // Memory host ports, one per bank
+  output wire [NUM_BANKS-1:0] hst_req_valid;
+  input wire [NUM_BANKS-1:0] hst_req_ready;
+  output wire [NUM_BANKS-1:0] hst_req_write;
+  output wire [NUM_BANKS*BANK_ADDR_W-1:0] hst_req_row;
+  output wire [NUM_BANKS*DATA_W-1:0] hst_req_wdata;
+  input wire [NUM_BANKS-1:0] hst_rsp_valid;
+  input wire [NUM_BANKS*DATA_W-1:0] hst_rsp_data;
+  input wire [NUM_BANKS-1:0] hst_rsp_corrected;
+  input wire [NUM_BANKS-1:0] hst_rsp_uncorrectable;
+
+  // Events
+  output wire hst_axi_corrected;
+  output wire hst_axi_uncorrectable;
+  output wire hst_axi_wr_error;
+  output wire hst_axi_rd_error;
+
   localparam BYTE_SEL_W = 3;
-  localparam LEN_W = 8;
-  localparam BEATS_W = LEN_W + 1;
-  localparam AXI_WORD_W = ADDR_W - BYTE_SEL_W + 1;
-  localparam [1:0] BURST_INCR = 2'b01;
-  localparam [2:0] SIZE_WORD = 3'd3;
-  localparam [1:0] RESP_OKAY = 2'b00;
-  localparam [1:0] RESP_SLVERR = 2'b10;
-  localparam [7:0] STRB_FULL = 8'hFF;
+  localparam BEATS_W = AXI_LEN_W + 1;
+  localparam AXI_WORD_W = AXI_ADDR_W - BYTE_SEL_W + 1;
+  localparam [AXI_BURST_W-1:0] BURST_INCR = 2'b01;
+  localparam [AXI_SIZE_W-1:0] SIZE_WORD = 3'd3;
+  localparam [AXI_RESP_W-1:0] RESP_OKAY = 2'b00;
+  localparam [AXI_RESP_W-1:0] RESP_SLVERR = 2'b10;
+  localparam [AXI_STRB_W-1:0] STRB_FULL = 8'hFF;
   localparam [AXI_WORD_W-1:0] WINDOW_WORDS = TOTAL_WORDS[AXI_WORD_W-1:0];
 
   // Bank queue interface
@@ -93,7 +142,8 @@ module mlg_host_axi #(
   generate
     for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin : g_bank
       mlg_host_axi_bank #(
-          .ROW_W(BANK_ADDR_W)
+          .ROW_W (BANK_ADDR_W),
+          .DATA_W(DATA_W)
       ) u_bank (
           .clk                  (clk),
           .rst_n                (rst_n),
@@ -125,13 +175,13 @@ module mlg_host_axi #(
 
   // Burst checks
   function burst_bad;
-    input [ADDR_W-1:0] addr;
-    input [LEN_W-1:0] len;
-    input [2:0] size;
-    input [1:0] burst;
+    input [AXI_ADDR_W-1:0] addr;
+    input [AXI_LEN_W-1:0] len;
+    input [AXI_SIZE_W-1:0] size;
+    input [AXI_BURST_W-1:0] burst;
     reg [AXI_WORD_W-1:0] last_word;
     begin
-      last_word = {1'b0, addr[ADDR_W-1:BYTE_SEL_W]} + {{(AXI_WORD_W - LEN_W) {1'b0}}, len};
+      last_word = {1'b0, addr[AXI_ADDR_W-1:BYTE_SEL_W]} + {{(AXI_WORD_W - AXI_LEN_W) {1'b0}}, len};
       burst_bad = (burst != BURST_INCR) | (size != SIZE_WORD) | (addr[BYTE_SEL_W-1:0] != 0) |
           (last_word >= WINDOW_WORDS);
     end
@@ -139,7 +189,7 @@ module mlg_host_axi #(
 
   // Write burst
   reg                   hst_wr_active_r;
-  reg  [      ID_W-1:0] hst_wr_id_r;
+  reg  [  AXI_ID_W-1:0] hst_wr_id_r;
   reg  [   BEATS_W-1:0] hst_wr_left_r;
   reg                   hst_wr_bad_r;
   reg                   hst_wr_strb_err_r;
@@ -162,7 +212,7 @@ module mlg_host_axi #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hst_wr_active_r   <= 1'b0;
-      hst_wr_id_r       <= {ID_W{1'b0}};
+      hst_wr_id_r       <= {AXI_ID_W{1'b0}};
       hst_wr_word_r     <= {AXI_WORD_W{1'b0}};
       hst_wr_left_r     <= {BEATS_W{1'b0}};
       hst_wr_bad_r      <= 1'b0;
@@ -172,7 +222,7 @@ module mlg_host_axi #(
       if (hst_aw_fire) begin
         hst_wr_active_r   <= 1'b1;
         hst_wr_id_r       <= axi_awid;
-        hst_wr_word_r     <= {1'b0, axi_awaddr[ADDR_W-1:BYTE_SEL_W]};
+        hst_wr_word_r     <= {1'b0, axi_awaddr[AXI_ADDR_W-1:BYTE_SEL_W]};
         hst_wr_left_r     <= {1'b0, axi_awlen} + 1'b1;
         hst_wr_bad_r      <= burst_bad(axi_awaddr, axi_awlen, axi_awsize, axi_awburst);
         hst_wr_strb_err_r <= 1'b0;
@@ -205,7 +255,7 @@ module mlg_host_axi #(
 
   // Read burst
   reg hst_rd_active_r;
-  reg [ID_W-1:0] hst_rd_id_r;
+  reg [AXI_ID_W-1:0] hst_rd_id_r;
   reg hst_rd_bad_r;
   reg [BEATS_W-1:0] hst_rd_issue_left_r;
   reg [AXI_WORD_W-1:0] hst_rd_ret_word_r;
@@ -240,7 +290,7 @@ module mlg_host_axi #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hst_rd_active_r     <= 1'b0;
-      hst_rd_id_r         <= {ID_W{1'b0}};
+      hst_rd_id_r         <= {AXI_ID_W{1'b0}};
       hst_rd_bad_r        <= 1'b0;
       hst_rd_issue_word_r <= {AXI_WORD_W{1'b0}};
       hst_rd_issue_left_r <= {BEATS_W{1'b0}};
@@ -256,9 +306,9 @@ module mlg_host_axi #(
         hst_rd_active_r     <= 1'b1;
         hst_rd_id_r         <= axi_arid;
         hst_rd_bad_r        <= burst_bad(axi_araddr, axi_arlen, axi_arsize, axi_arburst);
-        hst_rd_issue_word_r <= {1'b0, axi_araddr[ADDR_W-1:BYTE_SEL_W]};
+        hst_rd_issue_word_r <= {1'b0, axi_araddr[AXI_ADDR_W-1:BYTE_SEL_W]};
         hst_rd_issue_left_r <= {1'b0, axi_arlen} + 1'b1;
-        hst_rd_ret_word_r   <= {1'b0, axi_araddr[ADDR_W-1:BYTE_SEL_W]};
+        hst_rd_ret_word_r   <= {1'b0, axi_araddr[AXI_ADDR_W-1:BYTE_SEL_W]};
         hst_rd_ret_left_r   <= {1'b0, axi_arlen} + 1'b1;
         hst_rd_err_r        <= 1'b0;
       end else if (hst_r_fire && hst_rlast_r) begin

@@ -5,37 +5,37 @@
 // tells each response whether it ends a write or returns read data, and read
 // data waits in its own queue until the window sends it out.
 module mlg_host_axi_bank #(
-    parameter ROW_W = 12
+    parameter ROW_W  = 12,
+    parameter DATA_W = 64
 ) (
-    input  wire             clk,
-    input  wire             rst_n,
+    input  wire              clk,
+    input  wire              rst_n,
     // from the window
-    input  wire             hst_wr_push,
-    input  wire [ROW_W-1:0] hst_wr_row,
-    input  wire [     63:0] hst_wr_data,
-    output wire             hst_wr_space,
-    output wire             hst_wr_idle,
-    input  wire             hst_rd_push,
-    input  wire [ROW_W-1:0] hst_rd_row,
-    output wire             hst_rd_space,
-    input  wire             hst_rd_pop,
-    output wire             hst_rd_avail,
-    output wire [     63:0] hst_rd_data,
-    output wire             hst_rd_corrected,
-    output wire             hst_rd_uncorrectable,
+    input  wire              hst_wr_push,
+    input  wire [ ROW_W-1:0] hst_wr_row,
+    input  wire [DATA_W-1:0] hst_wr_data,
+    output wire              hst_wr_space,
+    output wire              hst_wr_idle,
+    input  wire              hst_rd_push,
+    input  wire [ ROW_W-1:0] hst_rd_row,
+    output wire              hst_rd_space,
+    input  wire              hst_rd_pop,
+    output wire              hst_rd_avail,
+    output wire [DATA_W-1:0] hst_rd_data,
+    output wire              hst_rd_corrected,
+    output wire              hst_rd_uncorrectable,
     // bank host port
-    output wire             hst_req_valid,
-    input  wire             hst_req_ready,
-    output wire             hst_req_write,
-    output wire [ROW_W-1:0] hst_req_row,
-    output wire [     63:0] hst_req_wdata,
-    input  wire             hst_rsp_valid,
-    input  wire [     63:0] hst_rsp_data,
-    input  wire             hst_rsp_corrected,
-    input  wire             hst_rsp_uncorrectable
+    output wire              hst_req_valid,
+    input  wire              hst_req_ready,
+    output wire              hst_req_write,
+    output wire [ ROW_W-1:0] hst_req_row,
+    output wire [DATA_W-1:0] hst_req_wdata,
+    input  wire              hst_rsp_valid,
+    input  wire [DATA_W-1:0] hst_rsp_data,
+    input  wire              hst_rsp_corrected,
+    input  wire              hst_rsp_uncorrectable
 );
 
-  localparam DATA_W = 64;
   localparam QUEUE_DEPTH = 2;
   localparam COUNT_W = 2;
   localparam ORDER_DEPTH = 4;

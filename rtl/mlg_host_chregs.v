@@ -8,71 +8,133 @@ module mlg_host_chregs #(
     parameter BANK_DEPTH   = 4096,
     parameter CHANNEL      = 0
 ) (
-    input  wire         clk,
-    input  wire         rst_n,
-    // register access
-    input  wire         hst_wr_en,
-    input  wire [  7:0] hst_wr_offset,
-    input  wire [ 31:0] hst_wr_data,
-    input  wire [  7:0] hst_rd_offset,
-    output reg  [ 31:0] hst_rd_data,
-    output wire         hst_busy,
-    output wire [  5:0] hst_tmr_fix_cnt,
-    // unit events and state
-    input  wire         ing_err_valid,
-    input  wire [  2:0] ing_err_kind,
-    input  wire         ing_sof_taken,
-    input  wire         ing_in_frame,
-    input  wire         ing_pix_accepted,
-    input  wire         enc_overrun,
-    input  wire         enc_busy,
-    input  wire         lrn_active_half,
-    input  wire         lrn_shadow_on,
-    input  wire         lrn_busy,
-    input  wire         lrn_insert,
-    input  wire [  3:0] lrn_lookup_corr_cnt,
-    input  wire [  3:0] lrn_lookup_unc_cnt,
-    input  wire [  3:0] lrn_insert_corr_cnt,
-    input  wire [  3:0] lrn_insert_unc_cnt,
-    input  wire         lrn_swap,
-    input  wire         lrn_swap_deferred,
-    input  wire         lrn_swap_pending,
-    input  wire         sco_tile,
-    input  wire         sco_trigger,
-    input  wire [ 15:0] sco_max_latency,
-    input  wire         tlm_packet_sent,
-    input  wire         tlm_token_drop,
-    input  wire         tlm_bp_drop,
-    input  wire         tlm_frame_done,
-    input  wire         tlm_frame_aborted,
-    input  wire         scb_clear_busy,
-    input  wire         scb_degraded_set,
-    input  wire         mem_ch_busy,
-    // configuration
-    output wire         cfg_enable,
-    output wire [  6:0] cfg_width_tiles,
-    output wire [  6:0] cfg_height_tiles,
-    output wire [ 11:0] cfg_sat_level,
-    output wire [ 11:0] cfg_fill,
-    output wire [511:0] cfg_dead_table,
-    output wire [ 53:0] cfg_frame_cfg,
-    output wire [ 31:0] cfg_proj_seed,
-    output wire [ 31:0] cfg_hash_seed,
-    output wire [  3:0] cfg_bands,
-    output wire [  1:0] cfg_kcode,
-    output wire [  4:0] cfg_part_base,
-    output wire [  2:0] cfg_part_size,
-    output wire [ 15:0] cfg_token_rate,
-    output wire [ 15:0] cfg_token_depth,
-    output wire [ 10:0] cfg_apid,
-    // channel control
-    output wire         hst_clear_start,
-    output wire         hst_wdg_fire,
-    output wire         hst_degraded
+    clk,
+    rst_n,
+    hst_wr_en,
+    hst_wr_offset,
+    hst_wr_data,
+    hst_rd_offset,
+    hst_rd_data,
+    hst_busy,
+    hst_tmr_fix_cnt,
+    ing_err_valid,
+    ing_err_kind,
+    ing_sof_taken,
+    ing_in_frame,
+    ing_pix_accepted,
+    enc_overrun,
+    enc_busy,
+    lrn_active_half,
+    lrn_shadow_on,
+    lrn_busy,
+    lrn_insert,
+    lrn_lookup_corr_cnt,
+    lrn_lookup_unc_cnt,
+    lrn_insert_corr_cnt,
+    lrn_insert_unc_cnt,
+    lrn_swap,
+    lrn_swap_deferred,
+    lrn_swap_pending,
+    sco_tile,
+    sco_trigger,
+    sco_max_latency,
+    tlm_packet_sent,
+    tlm_token_drop,
+    tlm_bp_drop,
+    tlm_frame_done,
+    tlm_frame_aborted,
+    scb_clear_busy,
+    scb_degraded_set,
+    mem_ch_busy,
+    cfg_enable,
+    cfg_width_tiles,
+    cfg_height_tiles,
+    cfg_sat_level,
+    cfg_fill,
+    cfg_dead_table,
+    cfg_frame_cfg,
+    cfg_proj_seed,
+    cfg_hash_seed,
+    cfg_bands,
+    cfg_kcode,
+    cfg_part_base,
+    cfg_part_size,
+    cfg_token_rate,
+    cfg_token_depth,
+    cfg_apid,
+    hst_clear_start,
+    hst_wdg_fire,
+    hst_degraded
 );
 
   `include "mlg_params.vh"
   `include "mlg_regs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // Register access
+  input wire hst_wr_en;
+  input wire [CH_BLOCK_SHIFT-1:0] hst_wr_offset;
+  input wire [REG_DATA_W-1:0] hst_wr_data;
+  input wire [CH_BLOCK_SHIFT-1:0] hst_rd_offset;
+  output reg [REG_DATA_W-1:0] hst_rd_data;
+  output wire hst_busy;
+  output wire [CH_FIX_W-1:0] hst_tmr_fix_cnt;
+
+  // Unit events and state
+  input wire ing_err_valid;
+  input wire [MAL_W-1:0] ing_err_kind;
+  input wire ing_sof_taken;
+  input wire ing_in_frame;
+  input wire ing_pix_accepted;
+  input wire enc_overrun;
+  input wire enc_busy;
+  input wire lrn_active_half;
+  input wire lrn_shadow_on;
+  input wire lrn_busy;
+  input wire lrn_insert;
+  input wire [BAND_CNT_W-1:0] lrn_lookup_corr_cnt;
+  input wire [BAND_CNT_W-1:0] lrn_lookup_unc_cnt;
+  input wire [BAND_CNT_W-1:0] lrn_insert_corr_cnt;
+  input wire [BAND_CNT_W-1:0] lrn_insert_unc_cnt;
+  input wire lrn_swap;
+  input wire lrn_swap_deferred;
+  input wire lrn_swap_pending;
+  input wire sco_tile;
+  input wire sco_trigger;
+  input wire [LATENCY_W-1:0] sco_max_latency;
+  input wire tlm_packet_sent;
+  input wire tlm_token_drop;
+  input wire tlm_bp_drop;
+  input wire tlm_frame_done;
+  input wire tlm_frame_aborted;
+  input wire scb_clear_busy;
+  input wire scb_degraded_set;
+  input wire mem_ch_busy;
+
+  // Configuration
+  output wire cfg_enable;
+  output wire [FRAME_TILES_W-1:0] cfg_width_tiles;
+  output wire [FRAME_TILES_W-1:0] cfg_height_tiles;
+  output wire [PIX_W-1:0] cfg_sat_level;
+  output wire [PIX_W-1:0] cfg_fill;
+  output wire [DEAD_TABLE_W-1:0] cfg_dead_table;
+  output wire [FCFG_W-1:0] cfg_frame_cfg;
+  output wire [PRNG_SEED_W-1:0] cfg_proj_seed;
+  output wire [PRNG_SEED_W-1:0] cfg_hash_seed;
+  output wire [BAND_CNT_W-1:0] cfg_bands;
+  output wire [K_CODE_W-1:0] cfg_kcode;
+  output wire [PART_BASE_W-1:0] cfg_part_base;
+  output wire [PART_SIZE_W-1:0] cfg_part_size;
+  output wire [TOKEN_CFG_W-1:0] cfg_token_rate;
+  output wire [TOKEN_CFG_W-1:0] cfg_token_depth;
+  output wire [APID_W-1:0] cfg_apid;
+
+  // Channel control
+  output wire hst_clear_start;
+  output wire hst_wdg_fire;
+  output wire hst_degraded;
 
   // Reset partition: an equal power-of-two share for every channel
   function integer floor_log2;
@@ -107,9 +169,7 @@ module mlg_host_chregs #(
   localparam NOVELTY_W = 4;
   localparam TRIG_W = 13;
   localparam TRIG_CFG_W = 2 * TRIG_W;
-  localparam TOKEN_CFG_W = 16;
   localparam WDG_W = 24;
-  localparam SEED_W = 32;
   localparam DEAD_COORD_W = PIX_COORD_W;
   localparam DEAD_CFG_W = 2 * DEAD_COORD_W + 2;
   localparam DEAD_REG_W = 32;
@@ -120,8 +180,8 @@ module mlg_host_chregs #(
   localparam [PIXEL_CFG_W-1:0] PIXEL_CFG_RESET = {{PIX_W{1'b0}}, SAT_LEVEL_RESET};
   localparam [FRAME_SIZE_W-1:0] FRAME_SIZE_RESET = {FRAME_TILES_RESET, FRAME_TILES_RESET};
   localparam [PARTITION_W-1:0] PARTITION_RESET = {PART_SIZE_RESET, PART_BASE_RESET};
-  localparam [SEED_W-1:0] PROJ_SEED_CH_RESET = PROJ_SEED_RESET + CHANNEL;
-  localparam [SEED_W-1:0] HASH_SEED_CH_RESET = HASH_SEED_RESET + CHANNEL;
+  localparam [PRNG_SEED_W-1:0] PROJ_SEED_CH_RESET = PROJ_SEED_RESET + CHANNEL;
+  localparam [PRNG_SEED_W-1:0] HASH_SEED_CH_RESET = HASH_SEED_RESET + CHANNEL;
   localparam [APID_W-1:0] APID_CH_RESET = APID_BASE_RESET + CHANNEL;
   localparam [NOVELTY_W-1:0] NOVELTY_CFG_RESET = NOVELTY_RESET;
 
@@ -152,7 +212,7 @@ module mlg_host_chregs #(
   localparam CNT_DEFERRED = 20;
 
   localparam NUM_TMR = 32;
-  localparam FIX_CNT_W = 6;
+  localparam FIX_CNT_W = CH_FIX_W;
   localparam TMR_CTRL = 0;
   localparam TMR_SWAP = 1;
   localparam TMR_DEGRADED = 2;
@@ -277,7 +337,7 @@ module mlg_host_chregs #(
   );
 
   mlg_tmr_reg #(
-      .WIDTH      (SEED_W),
+      .WIDTH      (PRNG_SEED_W),
       .RESET_VALUE(PROJ_SEED_CH_RESET)
   ) u_proj_seed (
       .clk        (clk),
@@ -289,7 +349,7 @@ module mlg_host_chregs #(
   );
 
   mlg_tmr_reg #(
-      .WIDTH      (SEED_W),
+      .WIDTH      (PRNG_SEED_W),
       .RESET_VALUE(HASH_SEED_CH_RESET)
   ) u_hash_seed (
       .clk        (clk),
@@ -582,8 +642,8 @@ module mlg_host_chregs #(
   assign hst_tmr_fix_cnt = hst_tmr_fix_cnt_r;
 
   // Read mux
-  wire [31:0] hst_status_word;
-  wire [31:0] hst_ctrl_word;
+  wire [REG_DATA_W-1:0] hst_status_word;
+  wire [REG_DATA_W-1:0] hst_ctrl_word;
 
   assign hst_ctrl_word = {
     16'd0,
@@ -610,7 +670,7 @@ module mlg_host_chregs #(
     cfg_enable
   };
 
-  function [31:0] counter_pair;
+  function [REG_DATA_W-1:0] counter_pair;
     input [NUM_COUNTERS*CNT_W-1:0] counters;
     input integer low;
     input integer high;

@@ -8,68 +8,118 @@ module mlg_host_regs #(
     parameter NUM_CHANNELS = 4,
     parameter BANK_DEPTH   = 4096
 ) (
-    input  wire                       clk,
-    input  wire                       rst_n,
-    // APB4
-    input  wire [               11:0] apb_paddr,
-    input  wire                       apb_psel,
-    input  wire                       apb_penable,
-    input  wire                       apb_pwrite,
-    input  wire [               31:0] apb_pwdata,
-    output wire [               31:0] apb_prdata,
-    output wire                       apb_pready,
-    output wire                       apb_pslverr,
-    // channel blocks
-    output wire [   NUM_CHANNELS-1:0] hst_ch_wr_en,
-    output wire [                7:0] hst_wr_offset,
-    output wire [               31:0] hst_wr_data,
-    output wire [                7:0] hst_rd_offset,
-    input  wire [NUM_CHANNELS*32-1:0] hst_ch_rd_data,
-    input  wire [   NUM_CHANNELS-1:0] cfg_enable,
-    input  wire [   NUM_CHANNELS-1:0] hst_busy,
-    input  wire [ NUM_CHANNELS*5-1:0] cfg_part_base,
-    input  wire [ NUM_CHANNELS*3-1:0] cfg_part_size,
-    input  wire [ NUM_CHANNELS*6-1:0] hst_ch_tmr_fix_cnt,
-    // events
-    input  wire [   NUM_CHANNELS-1:0] ing_err_valid,
-    input  wire [   NUM_CHANNELS-1:0] enc_overrun,
-    input  wire [   NUM_CHANNELS-1:0] hst_wdg_fire,
-    input  wire [ NUM_CHANNELS*4-1:0] lrn_lookup_corr_cnt,
-    input  wire [ NUM_CHANNELS*4-1:0] lrn_lookup_unc_cnt,
-    input  wire [ NUM_CHANNELS*4-1:0] lrn_insert_corr_cnt,
-    input  wire [ NUM_CHANNELS*4-1:0] lrn_insert_unc_cnt,
-    input  wire [   NUM_CHANNELS-1:0] sco_trigger_rise,
-    input  wire [   NUM_CHANNELS-1:0] tlm_token_drop,
-    input  wire [   NUM_CHANNELS-1:0] tlm_bp_drop,
-    input  wire [   NUM_CHANNELS-1:0] scb_degraded_set,
-    input  wire                       scb_init_done,
-    input  wire                       scb_corrected,
-    input  wire                       scb_uncorrectable,
-    input  wire                       scb_pass_done,
-    input  wire                       hst_axi_corrected,
-    input  wire                       hst_axi_uncorrectable,
-    input  wire                       hst_axi_wr_error,
-    input  wire                       hst_axi_rd_error,
-    input  wire [   NUM_CHANNELS-1:0] lrn_tmr_fix,
-    input  wire [   NUM_CHANNELS-1:0] sco_tmr_fix,
-    // global configuration and state
-    output wire [               63:0] cfg_slot_table,
-    output wire [               15:0] cfg_scrub_interval,
-    output wire                       cfg_scrub_en,
-    output wire                       hst_init_done,
-    output wire                       irq_error,
-    output wire                       irq_event
+    clk,
+    rst_n,
+    apb_paddr,
+    apb_psel,
+    apb_penable,
+    apb_pwrite,
+    apb_pwdata,
+    apb_prdata,
+    apb_pready,
+    apb_pslverr,
+    hst_ch_wr_en,
+    hst_wr_offset,
+    hst_wr_data,
+    hst_rd_offset,
+    hst_ch_rd_data,
+    cfg_enable,
+    hst_busy,
+    cfg_part_base,
+    cfg_part_size,
+    hst_ch_tmr_fix_cnt,
+    ing_err_valid,
+    enc_overrun,
+    hst_wdg_fire,
+    lrn_lookup_corr_cnt,
+    lrn_lookup_unc_cnt,
+    lrn_insert_corr_cnt,
+    lrn_insert_unc_cnt,
+    sco_trigger_rise,
+    tlm_token_drop,
+    tlm_bp_drop,
+    scb_degraded_set,
+    scb_init_done,
+    scb_corrected,
+    scb_uncorrectable,
+    scb_pass_done,
+    hst_axi_corrected,
+    hst_axi_uncorrectable,
+    hst_axi_wr_error,
+    hst_axi_rd_error,
+    lrn_tmr_fix,
+    sco_tmr_fix,
+    cfg_slot_table,
+    cfg_scrub_interval,
+    cfg_scrub_en,
+    hst_init_done,
+    irq_error,
+    irq_event
 );
 
   `include "mlg_params.vh"
   `include "mlg_regs.vh"
 
+  input wire clk;
+  input wire rst_n;
+
+  // APB4
+  input wire [REG_ADDR_W-1:0] apb_paddr;
+  input wire apb_psel;
+  input wire apb_penable;
+  input wire apb_pwrite;
+  input wire [REG_DATA_W-1:0] apb_pwdata;
+  output wire [REG_DATA_W-1:0] apb_prdata;
+  output wire apb_pready;
+  output wire apb_pslverr;
+
+  // Channel blocks
+  output wire [NUM_CHANNELS-1:0] hst_ch_wr_en;
+  output wire [CH_BLOCK_SHIFT-1:0] hst_wr_offset;
+  output wire [REG_DATA_W-1:0] hst_wr_data;
+  output wire [CH_BLOCK_SHIFT-1:0] hst_rd_offset;
+  input wire [NUM_CHANNELS*REG_DATA_W-1:0] hst_ch_rd_data;
+  input wire [NUM_CHANNELS-1:0] cfg_enable;
+  input wire [NUM_CHANNELS-1:0] hst_busy;
+  input wire [NUM_CHANNELS*PART_BASE_W-1:0] cfg_part_base;
+  input wire [NUM_CHANNELS*PART_SIZE_W-1:0] cfg_part_size;
+  input wire [NUM_CHANNELS*CH_FIX_W-1:0] hst_ch_tmr_fix_cnt;
+
+  // Events
+  input wire [NUM_CHANNELS-1:0] ing_err_valid;
+  input wire [NUM_CHANNELS-1:0] enc_overrun;
+  input wire [NUM_CHANNELS-1:0] hst_wdg_fire;
+  input wire [NUM_CHANNELS*BAND_CNT_W-1:0] lrn_lookup_corr_cnt;
+  input wire [NUM_CHANNELS*BAND_CNT_W-1:0] lrn_lookup_unc_cnt;
+  input wire [NUM_CHANNELS*BAND_CNT_W-1:0] lrn_insert_corr_cnt;
+  input wire [NUM_CHANNELS*BAND_CNT_W-1:0] lrn_insert_unc_cnt;
+  input wire [NUM_CHANNELS-1:0] sco_trigger_rise;
+  input wire [NUM_CHANNELS-1:0] tlm_token_drop;
+  input wire [NUM_CHANNELS-1:0] tlm_bp_drop;
+  input wire [NUM_CHANNELS-1:0] scb_degraded_set;
+  input wire scb_init_done;
+  input wire scb_corrected;
+  input wire scb_uncorrectable;
+  input wire scb_pass_done;
+  input wire hst_axi_corrected;
+  input wire hst_axi_uncorrectable;
+  input wire hst_axi_wr_error;
+  input wire hst_axi_rd_error;
+  input wire [NUM_CHANNELS-1:0] lrn_tmr_fix;
+  input wire [NUM_CHANNELS-1:0] sco_tmr_fix;
+
+  // Global configuration and state
+  output wire [SLOT_TABLE_W-1:0] cfg_slot_table;
+  output wire [SCRUB_INTERVAL_W-1:0] cfg_scrub_interval;
+  output wire cfg_scrub_en;
+  output wire hst_init_done;
+  output wire irq_error;
+  output wire irq_event;
+
   localparam NC = NUM_CHANNELS;
   localparam MAX_CHANNELS = 4;
-  localparam WORD_W = 32;
   localparam BLOCK_W = REG_ADDR_W - CH_BLOCK_SHIFT;
   localparam OFFSET_W = CH_BLOCK_SHIFT;
-  localparam CH_FIX_W = 6;
   localparam GLOBAL_FIX_W = 4;
   localparam FIX_SUM_W = 8;
   localparam UNIT_W = PART_BASE_W + 2;
@@ -86,15 +136,15 @@ module mlg_host_regs #(
   localparam TRIG_W = 13;
   localparam HALF_W = 16;
   localparam PERIOD_W = 8;
-  localparam [6:0] FRAME_TILES_MAX = 7'd64;
-  localparam [3:0] BANDS_MAX = 4'd8;
-  localparam [2:0] K_MAX = 3'd4;
-  localparam [3:0] THRESH_MAX = 4'd9;
-  localparam [8:0] SATLIM_MAX = 9'd256;
-  localparam [3:0] NOVELTY_MAX = 4'd8;
-  localparam [12:0] TRIG_MAX = 13'd4096;
-  localparam [15:0] TOKEN_DEPTH_MIN = 16'd104;
-  localparam [7:0] PERIOD_REFUSED = 8'd1;
+  localparam [FRAME_TILES_W-1:0] FRAME_TILES_MAX = 7'd64;
+  localparam [BAND_CNT_W-1:0] BANDS_MAX = 4'd8;
+  localparam [K_FIELD_W-1:0] K_MAX = 3'd4;
+  localparam [THRESH_W-1:0] THRESH_MAX = 4'd9;
+  localparam [SAT_COUNT_W-1:0] SATLIM_MAX = 9'd256;
+  localparam [NOVELTY_W-1:0] NOVELTY_MAX = 4'd8;
+  localparam [TRIG_W-1:0] TRIG_MAX = 13'd4096;
+  localparam [TOKEN_CFG_W-1:0] TOKEN_DEPTH_MIN = 16'd104;
+  localparam [PERIOD_W-1:0] PERIOD_REFUSED = 8'd1;
 
   // Global TMR registers
   localparam NUM_GLOBAL_TMR = 5;
@@ -121,7 +171,7 @@ module mlg_host_regs #(
   localparam [15:0] BUILD_MAX_WIDTH = MAX_WIDTH_PIX;
   localparam [3:0] BUILD_DEPTH_LOG2 = BANK_ADDR_W;
   localparam [2:0] BUILD_CHANNELS = NUM_CHANNELS[2:0];
-  localparam [WORD_W-1:0] BUILD_VALUE = {
+  localparam [REG_DATA_W-1:0] BUILD_VALUE = {
     BUILD_MAX_WIDTH, 4'd0, BUILD_DEPTH_LOG2, 5'd0, BUILD_CHANNELS
   };
 
@@ -194,26 +244,26 @@ module mlg_host_regs #(
   endgenerate
 
   // Setup phase decode
-  reg                 hst_apb_armed_r;
-  reg                 hst_sel_global_r;
-  reg  [      NC-1:0] hst_sel_ch_r;
-  reg  [OFFSET_W-1:0] hst_offset_r;
-  reg                 hst_bad_value_r;
-  reg                 hst_locked_r;
-  reg                 hst_enable_set_r;
-  reg                 hst_clear_set_r;
-  reg  [  WORD_W-1:0] hst_prdata_r;
+  reg                   hst_apb_armed_r;
+  reg                   hst_sel_global_r;
+  reg  [        NC-1:0] hst_sel_ch_r;
+  reg  [  OFFSET_W-1:0] hst_offset_r;
+  reg                   hst_bad_value_r;
+  reg                   hst_locked_r;
+  reg                   hst_enable_set_r;
+  reg                   hst_clear_set_r;
+  reg  [REG_DATA_W-1:0] hst_prdata_r;
 
-  wire                hst_capture = apb_psel & ~hst_apb_armed_r;
-  wire                hst_access = apb_psel & apb_penable & hst_apb_armed_r;
-  wire                hst_aligned = (apb_paddr[1:0] == 2'b00);
-  wire [ BLOCK_W-1:0] hst_block = apb_paddr[REG_ADDR_W-1:CH_BLOCK_SHIFT];
-  wire [OFFSET_W-1:0] hst_offset = apb_paddr[OFFSET_W-1:0];
-  wire                hst_sel_global = hst_aligned & (hst_block == {BLOCK_W{1'b0}});
-  wire [      NC-1:0] hst_sel_ch;
-  wire                hst_sel_any_ch = |hst_sel_ch;
-  wire [  WORD_W-1:0] hst_ch_word;
-  wire                hst_ch_enabled;
+  wire                  hst_capture = apb_psel & ~hst_apb_armed_r;
+  wire                  hst_access = apb_psel & apb_penable & hst_apb_armed_r;
+  wire                  hst_aligned = (apb_paddr[1:0] == 2'b00);
+  wire [   BLOCK_W-1:0] hst_block = apb_paddr[REG_ADDR_W-1:CH_BLOCK_SHIFT];
+  wire [  OFFSET_W-1:0] hst_offset = apb_paddr[OFFSET_W-1:0];
+  wire                  hst_sel_global = hst_aligned & (hst_block == {BLOCK_W{1'b0}});
+  wire [        NC-1:0] hst_sel_ch;
+  wire                  hst_sel_any_ch = |hst_sel_ch;
+  wire [REG_DATA_W-1:0] hst_ch_word;
+  wire                  hst_ch_enabled;
 
   generate
     for (ch = 0; ch < NC; ch = ch + 1) begin : g_sel
@@ -222,16 +272,16 @@ module mlg_host_regs #(
   endgenerate
 
   // One-hot channel muxes
-  reg     [WORD_W-1:0] hst_ch_word_or;
-  reg                  hst_ch_enabled_or;
-  integer              sel;
+  reg     [REG_DATA_W-1:0] hst_ch_word_or;
+  reg                      hst_ch_enabled_or;
+  integer                  sel;
 
   always @(*) begin
-    hst_ch_word_or = {WORD_W{1'b0}};
+    hst_ch_word_or = {REG_DATA_W{1'b0}};
     hst_ch_enabled_or = 1'b0;
     for (sel = 0; sel < NC; sel = sel + 1) begin
       hst_ch_word_or = hst_ch_word_or |
-          ({WORD_W{hst_sel_ch[sel]}} & hst_ch_rd_data[sel*WORD_W+:WORD_W]);
+          ({REG_DATA_W{hst_sel_ch[sel]}} & hst_ch_rd_data[sel*REG_DATA_W+:REG_DATA_W]);
       hst_ch_enabled_or = hst_ch_enabled_or | (hst_sel_ch[sel] & cfg_enable[sel]);
     end
   end
@@ -240,19 +290,19 @@ module mlg_host_regs #(
   assign hst_ch_enabled = hst_ch_enabled_or;
 
   // Value range checks
-  wire [6:0] hst_wd_width = apb_pwdata[FRAME_WIDTH_LSB+:FRAME_TILES_W];
-  wire [6:0] hst_wd_height = apb_pwdata[FRAME_HEIGHT_LSB+:FRAME_TILES_W];
-  wire [2:0] hst_wd_size = apb_pwdata[PART_SIZE_LSB+:PART_SIZE_W];
-  wire [3:0] hst_wd_bands = apb_pwdata[HASH_BANDS_LSB+:BAND_CNT_W];
-  wire [2:0] hst_wd_k = apb_pwdata[HASH_K_LSB+:K_FIELD_W];
-  wire [3:0] hst_wd_thresh = apb_pwdata[LEARN_THRESH_LSB+:THRESH_W];
-  wire [8:0] hst_wd_satlim = apb_pwdata[LEARN_SATLIM_LSB+:SAT_COUNT_W];
-  wire [3:0] hst_wd_novelty = apb_pwdata[NOVELTY_W-1:0];
-  wire [12:0] hst_wd_trig_on = apb_pwdata[TRIG_ON_LSB+:TRIG_W];
-  wire [12:0] hst_wd_trig_off = apb_pwdata[TRIG_OFF_LSB+:TRIG_W];
-  wire [15:0] hst_wd_depth = apb_pwdata[HALF_W-1:0];
-  wire [15:0] hst_wd_interval = apb_pwdata[SCRUB_INTERVAL_LSB+:HALF_W];
-  wire [7:0] hst_wd_period = apb_pwdata[CTRL_PERIOD_LSB+:PERIOD_W];
+  wire [FRAME_TILES_W-1:0] hst_wd_width = apb_pwdata[FRAME_WIDTH_LSB+:FRAME_TILES_W];
+  wire [FRAME_TILES_W-1:0] hst_wd_height = apb_pwdata[FRAME_HEIGHT_LSB+:FRAME_TILES_W];
+  wire [PART_SIZE_W-1:0] hst_wd_size = apb_pwdata[PART_SIZE_LSB+:PART_SIZE_W];
+  wire [BAND_CNT_W-1:0] hst_wd_bands = apb_pwdata[HASH_BANDS_LSB+:BAND_CNT_W];
+  wire [K_FIELD_W-1:0] hst_wd_k = apb_pwdata[HASH_K_LSB+:K_FIELD_W];
+  wire [THRESH_W-1:0] hst_wd_thresh = apb_pwdata[LEARN_THRESH_LSB+:THRESH_W];
+  wire [SAT_COUNT_W-1:0] hst_wd_satlim = apb_pwdata[LEARN_SATLIM_LSB+:SAT_COUNT_W];
+  wire [NOVELTY_W-1:0] hst_wd_novelty = apb_pwdata[NOVELTY_W-1:0];
+  wire [TRIG_W-1:0] hst_wd_trig_on = apb_pwdata[TRIG_ON_LSB+:TRIG_W];
+  wire [TRIG_W-1:0] hst_wd_trig_off = apb_pwdata[TRIG_OFF_LSB+:TRIG_W];
+  wire [TOKEN_CFG_W-1:0] hst_wd_depth = apb_pwdata[HALF_W-1:0];
+  wire [SCRUB_INTERVAL_W-1:0] hst_wd_interval = apb_pwdata[SCRUB_INTERVAL_LSB+:HALF_W];
+  wire [PERIOD_W-1:0] hst_wd_period = apb_pwdata[CTRL_PERIOD_LSB+:PERIOD_W];
   reg hst_ch_bad;
   reg hst_ch_locked;
 
@@ -295,7 +345,7 @@ module mlg_host_regs #(
 
   wire hst_global_bad = (hst_offset == REG_SCRUB_CTRL) & (hst_wd_interval < SCRUB_INTERVAL_MIN);
   wire hst_ctrl_hit = hst_sel_any_ch & (hst_offset == REG_CH_CTRL);
-  wire [WORD_W-1:0] hst_global_word;
+  wire [REG_DATA_W-1:0] hst_global_word;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -307,7 +357,7 @@ module mlg_host_regs #(
       hst_locked_r     <= 1'b0;
       hst_enable_set_r <= 1'b0;
       hst_clear_set_r  <= 1'b0;
-      hst_prdata_r     <= {WORD_W{1'b0}};
+      hst_prdata_r     <= {REG_DATA_W{1'b0}};
     end else begin
       hst_apb_armed_r <= apb_psel & ~hst_access;
       if (hst_capture) begin
@@ -319,9 +369,9 @@ module mlg_host_regs #(
         hst_enable_set_r <= hst_ctrl_hit & apb_pwdata[CTRL_ENABLE_BIT] & ~hst_ch_enabled;
         hst_clear_set_r <= hst_ctrl_hit & apb_pwdata[CTRL_CLEAR_BIT];
         if (apb_pwrite) begin
-          hst_prdata_r <= {WORD_W{1'b0}};
+          hst_prdata_r <= {REG_DATA_W{1'b0}};
         end else begin
-          hst_prdata_r <= ({WORD_W{hst_sel_global}} & hst_global_word) | hst_ch_word;
+          hst_prdata_r <= ({REG_DATA_W{hst_sel_global}} & hst_global_word) | hst_ch_word;
         end
       end
     end
@@ -377,26 +427,26 @@ module mlg_host_regs #(
   wire [IRQ_EVT_W-1:0] hst_evt_enable_q;
 
   mlg_tmr_reg #(
-      .WIDTH      (WORD_W),
-      .RESET_VALUE(SLOT_TABLE_RESET[0+:WORD_W])
+      .WIDTH      (REG_DATA_W),
+      .RESET_VALUE(SLOT_TABLE_RESET[0+:REG_DATA_W])
   ) u_slot_table0 (
       .clk        (clk),
       .rst_n      (rst_n),
       .tmr_wr_en  (hst_global_wr & (hst_offset_r == REG_SLOT_TABLE0)),
       .tmr_wr_data(apb_pwdata),
-      .tmr_q      (cfg_slot_table[0+:WORD_W]),
+      .tmr_q      (cfg_slot_table[0+:REG_DATA_W]),
       .tmr_fix    (hst_global_fix[FIX_SLOT_TABLE0])
   );
 
   mlg_tmr_reg #(
-      .WIDTH      (WORD_W),
-      .RESET_VALUE(SLOT_TABLE_RESET[WORD_W+:WORD_W])
+      .WIDTH      (REG_DATA_W),
+      .RESET_VALUE(SLOT_TABLE_RESET[REG_DATA_W+:REG_DATA_W])
   ) u_slot_table1 (
       .clk        (clk),
       .rst_n      (rst_n),
       .tmr_wr_en  (hst_global_wr & (hst_offset_r == REG_SLOT_TABLE1)),
       .tmr_wr_data(apb_pwdata),
-      .tmr_q      (cfg_slot_table[WORD_W+:WORD_W]),
+      .tmr_q      (cfg_slot_table[REG_DATA_W+:REG_DATA_W]),
       .tmr_fix    (hst_global_fix[FIX_SLOT_TABLE1])
   );
 
@@ -553,7 +603,7 @@ module mlg_host_regs #(
   );
 
   // Global read mux
-  reg [WORD_W-1:0] hst_global_mux;
+  reg [  REG_DATA_W-1:0] hst_global_mux;
   reg [MAX_CHANNELS-1:0] hst_enabled_all;
   reg [MAX_CHANNELS-1:0] hst_busy_all;
 
@@ -565,7 +615,7 @@ module mlg_host_regs #(
   end
 
   always @(*) begin
-    hst_global_mux = {WORD_W{1'b0}};
+    hst_global_mux = {REG_DATA_W{1'b0}};
     case (hst_offset)
       REG_ID: hst_global_mux = ID_VALUE;
       REG_BUILD: hst_global_mux = BUILD_VALUE;
@@ -574,8 +624,8 @@ module mlg_host_regs #(
         hst_global_mux[STATUS_ENABLED_LSB+:MAX_CHANNELS] = hst_enabled_all;
         hst_global_mux[STATUS_BUSY_LSB+:MAX_CHANNELS] = hst_busy_all;
       end
-      REG_SLOT_TABLE0: hst_global_mux = cfg_slot_table[0+:WORD_W];
-      REG_SLOT_TABLE1: hst_global_mux = cfg_slot_table[WORD_W+:WORD_W];
+      REG_SLOT_TABLE0: hst_global_mux = cfg_slot_table[0+:REG_DATA_W];
+      REG_SLOT_TABLE1: hst_global_mux = cfg_slot_table[REG_DATA_W+:REG_DATA_W];
       REG_SCRUB_CTRL: hst_global_mux[SCRUB_CTRL_W-1:0] = hst_scrub_ctrl_q;
       REG_IRQ_ERR_STATUS: hst_global_mux[IRQ_ERR_W-1:0] = hst_err_status_r;
       REG_IRQ_ERR_ENABLE: hst_global_mux[IRQ_ERR_W-1:0] = hst_err_enable_q;
@@ -592,7 +642,7 @@ module mlg_host_regs #(
         hst_cnt_q[CNT_HOST_UNC*CNT_W+:CNT_W], hst_cnt_q[CNT_HOST_CORR*CNT_W+:CNT_W]
       };
       REG_AXI_ERRORS: hst_global_mux[CNT_W-1:0] = hst_cnt_q[CNT_AXI_ERRORS*CNT_W+:CNT_W];
-      default: hst_global_mux = {WORD_W{1'b0}};
+      default: hst_global_mux = {REG_DATA_W{1'b0}};
     endcase
   end
 

@@ -4,6 +4,7 @@
 // Pixels and frames
 localparam PIX_W = 12;
 localparam PIX_BUS_W = 16;
+localparam PIX_USER_W = 2;
 localparam TILE_SIZE = 16;
 localparam TILE_COORD_W = 6;
 localparam FRAME_TILES_W = 7;
@@ -102,10 +103,30 @@ localparam CNT_W = 16;
 localparam TOKEN_W = 32;
 localparam TOKEN_FRAC_W = 16;
 localparam TOKEN_DECISION_DELAY = 2;
+localparam TLM_DATA_W = 32;
 
 // Frame record from the scorer to telemetry
 localparam TOP_ENTRY_W = SCORE_W + BRIGHT_W + 2 * TILE_COORD_W + 1;
 localparam REC_W = HIST_BINS * TILE_COUNT_W + TOP_N * TOP_ENTRY_W + TILE_COUNT_W + 6;
+
+// Host ports and global settings
+localparam REG_DATA_W = 32;
+localparam APB_STRB_W = 4;
+localparam APB_PROT_W = 3;
+localparam AXI_ID_W = 4;
+localparam AXI_ADDR_W = 18;
+localparam AXI_LEN_W = 8;
+localparam AXI_SIZE_W = 3;
+localparam AXI_BURST_W = 2;
+localparam AXI_RESP_W = 2;
+localparam AXI_DATA_W = DATA_W;
+localparam AXI_STRB_W = AXI_DATA_W / 8;
+localparam SLOT_TABLE_W = NUM_SLOTS * SLOT_OWNER_W;
+localparam SCRUB_INTERVAL_W = 16;
+localparam TOKEN_CFG_W = 16;
+localparam LATENCY_W = 16;
+localparam CH_FIX_W = 6;
+localparam STAMP_W = 16;
 
 // Slot table owner codes
 localparam OWNER_SCRUB = 4'd4;
@@ -113,6 +134,7 @@ localparam OWNER_HOST = 4'd5;
 localparam OWNER_NONE = 4'd15;
 
 // Pseudo-random generators
+localparam PRNG_SEED_W = 32;
 localparam [31:0] SEED_PAD = 32'hFFFF_FFFF;
 localparam PRNG_SHIFT_A = 13;
 localparam PRNG_SHIFT_B = 7;

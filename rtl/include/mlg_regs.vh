@@ -82,6 +82,8 @@ localparam REG_CH_ECC_INSERT = 8'hA4;
 localparam REG_CH_LATENCY = 8'hA8;
 localparam REG_CH_AGING = 8'hAC;
 localparam DEAD_ENTRIES = 16;
+localparam DEAD_ENTRY_W = 32;
+localparam DEAD_TABLE_W = DEAD_ENTRIES * DEAD_ENTRY_W;
 
 // CTRL fields
 localparam CTRL_ENABLE_BIT = 0;
