@@ -48,7 +48,8 @@ module mlg_learn_aging #(
   localparam AGE_CLEAR_PEND_BIT = AGE_SHADOW_BIT + 1;
   localparam AGE_CLEAR_WAIT_BIT = AGE_CLEAR_PEND_BIT + 1;
   localparam AGE_SWAP_WAIT_BIT = AGE_CLEAR_WAIT_BIT + 1;
-  localparam AGE_W = AGE_SWAP_WAIT_BIT + 1;
+  localparam AGE_HALF_BIT = AGE_SWAP_WAIT_BIT + 1;
+  localparam AGE_W = AGE_HALF_BIT + 1;
 
   input wire clk;
   input wire rst_n;
@@ -85,8 +86,6 @@ module mlg_learn_aging #(
   reg [AGE_W-1:0] lrn_age_next;
   wire lrn_age_wr;
   wire lrn_half_q;
-  wire lrn_half_wr;
-  wire lrn_half_fix;
   wire lrn_state_fix;
   reg lrn_frame_open_r;
   reg [FRAME_TILES_W-1:0] lrn_width_r;
@@ -127,6 +126,7 @@ module mlg_learn_aging #(
   assign lrn_clear_pend = lrn_age_q[AGE_CLEAR_PEND_BIT];
   assign lrn_clear_wait_q = lrn_age_q[AGE_CLEAR_WAIT_BIT];
   assign lrn_swap_wait_q = lrn_age_q[AGE_SWAP_WAIT_BIT];
+  assign lrn_half_q = lrn_age_q[AGE_HALF_BIT];
 
   // Tiles per frame; the geometry only changes while the channel is disabled
   always @(posedge clk or negedge rst_n) begin
@@ -186,17 +186,23 @@ module mlg_learn_aging #(
     if (lrn_swap_done) begin
       lrn_age_next[AGE_SWAP_WAIT_BIT]  = 1'b0;
       lrn_age_next[AGE_CLEAR_PEND_BIT] = 1'b1;
+      lrn_age_next[AGE_HALF_BIT]       = ~lrn_half_q;
     end else if (lrn_clear_pend & scb_clear_busy) begin
       lrn_age_next[AGE_CLEAR_PEND_BIT] = 1'b0;
     end
     if (lrn_clear_wait_q & ~lrn_clearing) begin
       lrn_age_next[AGE_CLEAR_WAIT_BIT] = 1'b0;
     end
+    // A disabled channel can only be enabled again once its clear has
+    // landed, so the hold-off has done its job and ends here.
     if (!cfg_enable) begin
       lrn_age_next[AGE_CLEAR_WAIT_BIT] = 1'b0;
+      lrn_age_next[AGE_BUDGET_LSB+:BUDGET_W] = {BUDGET_W{1'b0}};
     end
   end
 
+  // The active half shares the aging register, so that one upset is counted
+  // once in TMR_FIXES whichever field it hits.
   assign lrn_age_wr = (lrn_age_next != lrn_age_q);
 
   mlg_tmr_reg #(
@@ -209,21 +215,6 @@ module mlg_learn_aging #(
       .tmr_wr_data(lrn_age_next),
       .tmr_q      (lrn_age_q),
       .tmr_fix    (lrn_state_fix)
-  );
-
-  // Active half
-  assign lrn_half_wr = lrn_swap_done;
-
-  mlg_tmr_reg #(
-      .WIDTH      (1),
-      .RESET_VALUE(1'b0)
-  ) u_active_half (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .tmr_wr_en  (lrn_half_wr),
-      .tmr_wr_data(~lrn_half_q),
-      .tmr_q      (lrn_half_q),
-      .tmr_fix    (lrn_half_fix)
   );
 
   // Frame tracking
@@ -259,6 +250,6 @@ module mlg_learn_aging #(
   assign lrn_swap_wait = lrn_swap_wait_q;
   assign lrn_clear_wait = lrn_clear_wait_q;
   assign lrn_swap_pending = lrn_pending;
-  assign lrn_age_fix = lrn_state_fix | lrn_half_fix;
+  assign lrn_age_fix = lrn_state_fix;
 
 endmodule

@@ -599,6 +599,7 @@ module tb #(
           exp_tile[b].delete();
         end
         m_frame_open = 1'b0;
+        m_budget = 0;
       end
     end
   end
@@ -844,6 +845,130 @@ module tb #(
     rst_n = 1'b1;
   endtask
 
+  // One frame of a single tile with the given aging settings
+  task automatic aging_frame(input logic aging, input logic swap, input int period);
+    logic [53:0] cfg;
+    cfg = frame_cfg(1'b1, aging, period);
+    cfg[F_SWAP] = swap;
+    send_item(make_tile(cfg));
+    send_item(make_marker(cfg));
+  endtask
+
+  task automatic settle();
+    int guard;
+    guard = 0;
+    while ((lrn_busy || pending_start) && guard < 400) begin
+      @(negedge clk);
+      guard++;
+    end
+    repeat (3) @(negedge clk);
+  endtask
+
+  task automatic expect_aging(input string where, input int swaps, input int deferred,
+                              input logic half, input logic pending, input logic shadow);
+    if (seen_swaps != swaps || seen_deferred != deferred || lrn_active_half !== half ||
+        lrn_swap_pending !== pending || lrn_shadow_on !== shadow)
+      fail($sformatf(
+           "%s: swaps %0d deferred %0d half %b pending %b shadow %b, expected %0d %0d %b %b %b",
+           where,
+           seen_swaps,
+           seen_deferred,
+           lrn_active_half,
+           lrn_swap_pending,
+           lrn_shadow_on,
+           swaps,
+           deferred,
+           half,
+           pending,
+           shadow
+           ));
+  endtask
+
+  // A deferred swap survives a disable and later requests join it, while the
+  // hold-off ends at the disable. One tile per frame and the smallest
+  // partition give a hold-off of four frames.
+  task automatic aging_across_disable();
+    int   swaps;
+    int   deferred;
+    logic half;
+    cfg_bands = 4'd4;
+    cfg_kcode = 2'd1;
+    cfg_part_size = 3'd0;
+    cfg_part_base = 5'd0;
+    cfg_width_tiles = 7'd1;
+    cfg_height_tiles = 7'd1;
+    ready_pct = 80;
+    out_stall_pct = 0;
+    gap_max = 2;
+    history.delete();
+    repeat (2) @(negedge clk);
+    cfg_enable = 1'b1;
+    swaps = seen_swaps;
+    deferred = seen_deferred;
+    half = lrn_active_half;
+
+    aging_frame(1'b1, 1'b1, 0);
+    settle();
+    expect_aging("swap taken", swaps + 1, deferred, !half, 1'b0, 1'b0);
+    aging_frame(1'b1, 1'b1, 0);
+    settle();
+    expect_aging("swap in the hold-off", swaps + 1, deferred + 1, !half, 1'b1, 1'b0);
+    aging_frame(1'b1, 1'b1, 2);
+    settle();
+    expect_aging("request and period join the deferred swap", swaps + 1, deferred + 1, !half, 1'b1,
+                 1'b0);
+
+    disable_and_drain("disable with a deferred swap");
+    expect_aging("deferred swap kept while disabled", swaps + 1, deferred + 1, !half, 1'b1, 1'b0);
+    @(negedge clk);
+    cfg_enable = 1'b1;
+    aging_frame(1'b1, 1'b0, 0);
+    settle();
+    expect_aging("deferred swap taken after enable", swaps + 2, deferred + 1, half, 1'b0, 1'b0);
+    aging_frame(1'b1, 1'b0, 0);
+    settle();
+    expect_aging("hold-off after that swap", swaps + 2, deferred + 1, half, 1'b0, 1'b0);
+
+    disable_and_drain("disable in the hold-off");
+    @(negedge clk);
+    cfg_enable = 1'b1;
+    aging_frame(1'b1, 1'b0, 0);
+    settle();
+    expect_aging("hold-off ended by the disable", swaps + 2, deferred + 1, half, 1'b0, 1'b1);
+  endtask
+
+  // An upset in one copy of the aging register is outvoted and reported once
+  task automatic aging_upset();
+    int   fixes;
+    int   top;
+    logic half;
+    logic shadow;
+    half = lrn_active_half;
+    shadow = lrn_shadow_on;
+    top = $bits(u_dut.u_aging.u_age_state.u_copy1.copy_q_r) - 1;
+    for (int copy = 0; copy < 3; copy++) begin
+      for (int bit_index = top; bit_index >= top - 6; bit_index--) begin
+        @(negedge clk);
+        if (copy == 0) begin
+          u_dut.u_aging.u_age_state.u_copy0.copy_q_r[bit_index] ^= 1'b1;
+        end else if (copy == 1) begin
+          u_dut.u_aging.u_age_state.u_copy1.copy_q_r[bit_index] ^= 1'b1;
+        end else begin
+          u_dut.u_aging.u_age_state.u_copy2.copy_q_r[bit_index] ^= 1'b1;
+        end
+        fixes = 0;
+        repeat (4) begin
+          @(posedge clk);
+          if (lrn_tmr_fix) fixes++;
+          if (lrn_active_half !== half || lrn_shadow_on !== shadow || lrn_swap_pending !== 1'b0)
+            fail($sformatf("upset of copy %0d bit %0d changed the aging state", copy, bit_index));
+        end
+        if (fixes != 1)
+          fail($sformatf("upset of copy %0d bit %0d reported %0d times", copy, bit_index, fixes));
+      end
+    end
+  endtask
+
   // Phases: a configuration each, frames of a few tiles with random settings
   initial begin
     int frames;
@@ -931,6 +1056,12 @@ module tb #(
       check_counts($sformatf("phase %0d", p));
       check_memory($sformatf("phase %0d", p));
     end
+
+    aging_across_disable();
+    aging_upset();
+    disable_and_drain("end of aging across disable");
+    check_counts("aging across disable");
+    check_memory("aging across disable");
 
     $display("tb_learn: bank depth %0d", BANK_DEPTH);
     $display(
