@@ -6,73 +6,133 @@ module mlg_core #(
     parameter NUM_CHANNELS = 4,
     parameter BANK_DEPTH   = 4096
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    input  wire [16*NUM_CHANNELS-1:0] pix_tdata,
-    input  wire [ 2*NUM_CHANNELS-1:0] pix_tuser,
-    input  wire [   NUM_CHANNELS-1:0] pix_tlast,
-    input  wire [   NUM_CHANNELS-1:0] pix_tvalid,
-    output wire [   NUM_CHANNELS-1:0] pix_tready,
-
-    output wire [31:0] tlm_tdata,
-    output wire        tlm_tlast,
-    output wire        tlm_tvalid,
-    input  wire        tlm_tready,
-
-    input  wire [11:0] apb_paddr,
-    input  wire        apb_psel,
-    input  wire        apb_penable,
-    input  wire        apb_pwrite,
-    input  wire [31:0] apb_pwdata,
-    input  wire [ 3:0] apb_pstrb,
-    input  wire [ 2:0] apb_pprot,
-    output wire [31:0] apb_prdata,
-    output wire        apb_pready,
-    output wire        apb_pslverr,
-
-    input  wire [ 3:0] axi_awid,
-    input  wire [17:0] axi_awaddr,
-    input  wire [ 7:0] axi_awlen,
-    input  wire [ 2:0] axi_awsize,
-    input  wire [ 1:0] axi_awburst,
-    input  wire        axi_awvalid,
-    output wire        axi_awready,
-    input  wire [63:0] axi_wdata,
-    input  wire [ 7:0] axi_wstrb,
-    input  wire        axi_wlast,
-    input  wire        axi_wvalid,
-    output wire        axi_wready,
-    output wire [ 3:0] axi_bid,
-    output wire [ 1:0] axi_bresp,
-    output wire        axi_bvalid,
-    input  wire        axi_bready,
-    input  wire [ 3:0] axi_arid,
-    input  wire [17:0] axi_araddr,
-    input  wire [ 7:0] axi_arlen,
-    input  wire [ 2:0] axi_arsize,
-    input  wire [ 1:0] axi_arburst,
-    input  wire        axi_arvalid,
-    output wire        axi_arready,
-    output wire [ 3:0] axi_rid,
-    output wire [63:0] axi_rdata,
-    output wire [ 1:0] axi_rresp,
-    output wire        axi_rlast,
-    output wire        axi_rvalid,
-    input  wire        axi_rready,
-
-    output wire irq_error,
-    output wire irq_event
+    clk,
+    rst_n,
+    pix_tdata,
+    pix_tuser,
+    pix_tlast,
+    pix_tvalid,
+    pix_tready,
+    tlm_tdata,
+    tlm_tlast,
+    tlm_tvalid,
+    tlm_tready,
+    apb_paddr,
+    apb_psel,
+    apb_penable,
+    apb_pwrite,
+    apb_pwdata,
+    apb_pstrb,
+    apb_pprot,
+    apb_prdata,
+    apb_pready,
+    apb_pslverr,
+    axi_awid,
+    axi_awaddr,
+    axi_awlen,
+    axi_awsize,
+    axi_awburst,
+    axi_awvalid,
+    axi_awready,
+    axi_wdata,
+    axi_wstrb,
+    axi_wlast,
+    axi_wvalid,
+    axi_wready,
+    axi_bid,
+    axi_bresp,
+    axi_bvalid,
+    axi_bready,
+    axi_arid,
+    axi_araddr,
+    axi_arlen,
+    axi_arsize,
+    axi_arburst,
+    axi_arvalid,
+    axi_arready,
+    axi_rid,
+    axi_rdata,
+    axi_rresp,
+    axi_rlast,
+    axi_rvalid,
+    axi_rready,
+    irq_error,
+    irq_event
 );
 
   `include "mlg_params.vh"
+  `include "mlg_regs.vh"
+
+  // Clock and reset
+  input wire clk;
+  input wire rst_n;
+
+  // Pixel streams
+  input wire [NUM_CHANNELS*PIX_BUS_W-1:0] pix_tdata;
+  input wire [NUM_CHANNELS*PIX_USER_W-1:0] pix_tuser;
+  input wire [NUM_CHANNELS-1:0] pix_tlast;
+  input wire [NUM_CHANNELS-1:0] pix_tvalid;
+  output wire [NUM_CHANNELS-1:0] pix_tready;
+
+  // Downlink
+  output wire [TLM_DATA_W-1:0] tlm_tdata;
+  output wire tlm_tlast;
+  output wire tlm_tvalid;
+  input wire tlm_tready;
+
+  // APB4
+  input wire [REG_ADDR_W-1:0] apb_paddr;
+  input wire apb_psel;
+  input wire apb_penable;
+  input wire apb_pwrite;
+  input wire [REG_DATA_W-1:0] apb_pwdata;
+  input wire [APB_STRB_W-1:0] apb_pstrb;
+  input wire [APB_PROT_W-1:0] apb_pprot;
+  output wire [REG_DATA_W-1:0] apb_prdata;
+  output wire apb_pready;
+  output wire apb_pslverr;
+
+  // AXI4 window
+  input wire [AXI_ID_W-1:0] axi_awid;
+  input wire [AXI_ADDR_W-1:0] axi_awaddr;
+  input wire [AXI_LEN_W-1:0] axi_awlen;
+  input wire [AXI_SIZE_W-1:0] axi_awsize;
+  input wire [AXI_BURST_W-1:0] axi_awburst;
+  input wire axi_awvalid;
+  output wire axi_awready;
+  input wire [AXI_DATA_W-1:0] axi_wdata;
+  input wire [AXI_STRB_W-1:0] axi_wstrb;
+  input wire axi_wlast;
+  input wire axi_wvalid;
+  output wire axi_wready;
+  output wire [AXI_ID_W-1:0] axi_bid;
+  output wire [AXI_RESP_W-1:0] axi_bresp;
+  output wire axi_bvalid;
+  input wire axi_bready;
+  input wire [AXI_ID_W-1:0] axi_arid;
+  input wire [AXI_ADDR_W-1:0] axi_araddr;
+  input wire [AXI_LEN_W-1:0] axi_arlen;
+  input wire [AXI_SIZE_W-1:0] axi_arsize;
+  input wire [AXI_BURST_W-1:0] axi_arburst;
+  input wire axi_arvalid;
+  output wire axi_arready;
+  output wire [AXI_ID_W-1:0] axi_rid;
+  output wire [AXI_DATA_W-1:0] axi_rdata;
+  output wire [AXI_RESP_W-1:0] axi_rresp;
+  output wire axi_rlast;
+  output wire axi_rvalid;
+  input wire axi_rready;
+
+  // Interrupts
+  output wire irq_error;
+  output wire irq_event;
 
   localparam NC = NUM_CHANNELS;
   localparam NCB = NUM_CHANNELS * NUM_BANKS;
 
   // Reset release and time base
   wire core_rst_n;
-  reg [15:0] core_time;
+  reg [STAMP_W-1:0] core_time;
 
   mlg_reset_sync u_reset_sync (
       .clk      (clk),
@@ -81,29 +141,29 @@ module mlg_core #(
   );
 
   always @(posedge clk or negedge core_rst_n) begin
-    if (!core_rst_n) core_time <= 16'd0;
-    else core_time <= core_time + 16'd1;
+    if (!core_rst_n) core_time <= {STAMP_W{1'b0}};
+    else core_time <= core_time + 1'b1;
   end
 
   // Configuration from the host
   wire [NC-1:0] cfg_enable;
-  wire [7*NC-1:0] cfg_width_tiles;
-  wire [7*NC-1:0] cfg_height_tiles;
+  wire [FRAME_TILES_W*NC-1:0] cfg_width_tiles;
+  wire [FRAME_TILES_W*NC-1:0] cfg_height_tiles;
   wire [PIX_W*NC-1:0] cfg_sat_level;
   wire [PIX_W*NC-1:0] cfg_fill;
-  wire [512*NC-1:0] cfg_dead_table;
+  wire [DEAD_TABLE_W*NC-1:0] cfg_dead_table;
   wire [FCFG_W*NC-1:0] cfg_frame_cfg;
-  wire [32*NC-1:0] cfg_proj_seed;
-  wire [32*NC-1:0] cfg_hash_seed;
+  wire [PRNG_SEED_W*NC-1:0] cfg_proj_seed;
+  wire [PRNG_SEED_W*NC-1:0] cfg_hash_seed;
   wire [BAND_CNT_W*NC-1:0] cfg_bands;
   wire [K_CODE_W*NC-1:0] cfg_kcode;
   wire [PART_BASE_W*NC-1:0] cfg_part_base;
   wire [PART_SIZE_W*NC-1:0] cfg_part_size;
-  wire [16*NC-1:0] cfg_token_rate;
-  wire [16*NC-1:0] cfg_token_depth;
+  wire [TOKEN_CFG_W*NC-1:0] cfg_token_rate;
+  wire [TOKEN_CFG_W*NC-1:0] cfg_token_depth;
   wire [APID_W*NC-1:0] cfg_apid;
   wire [NUM_SLOTS*SLOT_OWNER_W-1:0] cfg_slot_table;
-  wire [15:0] cfg_scrub_interval;
+  wire [SCRUB_INTERVAL_W-1:0] cfg_scrub_interval;
   wire cfg_scrub_en;
   wire [NC-1:0] hst_clear_start;
   wire [NC-1:0] hst_wdg_fire;
@@ -116,16 +176,18 @@ module mlg_core #(
   wire [NC-1:0] ing_in_frame;
   wire [NC-1:0] ing_pix_accepted;
   wire [NC-1:0] ing_frame_end;
+  wire [NC-1:0] ing_overload;
   wire [NC-1:0] enc_overrun;
+  wire [NC-1:0] core_overrun;
   wire [NC-1:0] enc_busy;
   wire [NC-1:0] lrn_active_half;
   wire [NC-1:0] lrn_shadow_on;
   wire [NC-1:0] lrn_busy;
   wire [NC-1:0] lrn_insert;
-  wire [4*NC-1:0] lrn_lookup_corr_cnt;
-  wire [4*NC-1:0] lrn_lookup_unc_cnt;
-  wire [4*NC-1:0] lrn_insert_corr_cnt;
-  wire [4*NC-1:0] lrn_insert_unc_cnt;
+  wire [BAND_CNT_W*NC-1:0] lrn_lookup_corr_cnt;
+  wire [BAND_CNT_W*NC-1:0] lrn_lookup_unc_cnt;
+  wire [BAND_CNT_W*NC-1:0] lrn_insert_corr_cnt;
+  wire [BAND_CNT_W*NC-1:0] lrn_insert_unc_cnt;
   wire [NC-1:0] lrn_swap;
   wire [NC-1:0] lrn_swap_deferred;
   wire [NC-1:0] lrn_swap_pending;
@@ -136,7 +198,7 @@ module mlg_core #(
   wire [NC-1:0] sco_tile;
   wire [NC-1:0] sco_trigger;
   wire [NC-1:0] sco_trigger_rise;
-  wire [16*NC-1:0] sco_max_latency;
+  wire [LATENCY_W*NC-1:0] sco_max_latency;
   wire [NC-1:0] sco_rec_valid;
   wire [NC-1:0] sco_rec_ready;
   wire [REC_W*NC-1:0] sco_rec;
@@ -222,7 +284,7 @@ module mlg_core #(
       wire [TILE_COORD_W-1:0] hsh_out_row;
       wire [FCFG_W-1:0] hsh_out_cfg;
       wire [FFLAG_W-1:0] hsh_out_flags;
-      wire [15:0] hsh_out_stamp;
+      wire [STAMP_W-1:0] hsh_out_stamp;
 
       wire lrn_out_valid;
       wire lrn_out_ready;
@@ -234,24 +296,25 @@ module mlg_core #(
       wire [TILE_COORD_W-1:0] lrn_out_row;
       wire [FCFG_W-1:0] lrn_out_cfg;
       wire [FFLAG_W-1:0] lrn_out_flags;
-      wire [15:0] lrn_out_stamp;
+      wire [STAMP_W-1:0] lrn_out_stamp;
 
       mlg_ingest u_ingest (
           .clk             (clk),
           .rst_n           (core_rst_n),
-          .pix_tdata       (pix_tdata[16*ch+:16]),
-          .pix_tuser       (pix_tuser[2*ch+:2]),
+          .pix_tdata       (pix_tdata[PIX_BUS_W*ch+:PIX_BUS_W]),
+          .pix_tuser       (pix_tuser[PIX_USER_W*ch+:PIX_USER_W]),
           .pix_tlast       (pix_tlast[ch]),
           .pix_tvalid      (pix_tvalid[ch]),
           .pix_tready      (pix_tready[ch]),
           .cfg_enable      (cfg_enable[ch]),
-          .cfg_width_tiles (cfg_width_tiles[7*ch+:7]),
-          .cfg_height_tiles(cfg_height_tiles[7*ch+:7]),
+          .cfg_width_tiles (cfg_width_tiles[FRAME_TILES_W*ch+:FRAME_TILES_W]),
+          .cfg_height_tiles(cfg_height_tiles[FRAME_TILES_W*ch+:FRAME_TILES_W]),
           .cfg_sat_level   (cfg_sat_level[PIX_W*ch+:PIX_W]),
           .cfg_fill        (cfg_fill[PIX_W*ch+:PIX_W]),
-          .cfg_dead_table  (cfg_dead_table[512*ch+:512]),
+          .cfg_dead_table  (cfg_dead_table[DEAD_TABLE_W*ch+:DEAD_TABLE_W]),
           .cfg_frame_cfg   (cfg_frame_cfg[FCFG_W*ch+:FCFG_W]),
           .hst_wdg_fire    (hst_wdg_fire[ch]),
+          .tlm_frame_done  (tlm_frame_done[ch]),
           .ing_pix_valid   (ing_pix_valid),
           .ing_pix_data    (ing_pix_data),
           .ing_pix_sat     (ing_pix_sat),
@@ -266,15 +329,16 @@ module mlg_core #(
           .ing_err_kind    (ing_err_kind[MAL_W*ch+:MAL_W]),
           .ing_sof_taken   (ing_sof_taken[ch]),
           .ing_in_frame    (ing_in_frame[ch]),
-          .ing_pix_accepted(ing_pix_accepted[ch])
+          .ing_pix_accepted(ing_pix_accepted[ch]),
+          .ing_overload    (ing_overload[ch])
       );
 
       mlg_encoder u_encoder (
           .clk            (clk),
           .rst_n          (core_rst_n),
           .cfg_enable     (cfg_enable[ch]),
-          .cfg_width_tiles(cfg_width_tiles[7*ch+:7]),
-          .cfg_proj_seed  (cfg_proj_seed[32*ch+:32]),
+          .cfg_width_tiles(cfg_width_tiles[FRAME_TILES_W*ch+:FRAME_TILES_W]),
+          .cfg_proj_seed  (cfg_proj_seed[PRNG_SEED_W*ch+:PRNG_SEED_W]),
           .ing_pix_valid  (ing_pix_valid),
           .ing_pix_data   (ing_pix_data),
           .ing_pix_sat    (ing_pix_sat),
@@ -302,7 +366,7 @@ module mlg_core #(
           .clk           (clk),
           .rst_n         (core_rst_n),
           .cfg_enable    (cfg_enable[ch]),
-          .cfg_hash_seed (cfg_hash_seed[32*ch+:32]),
+          .cfg_hash_seed (cfg_hash_seed[PRNG_SEED_W*ch+:PRNG_SEED_W]),
           .cfg_bands     (cfg_bands[BAND_CNT_W*ch+:BAND_CNT_W]),
           .cfg_part_size (cfg_part_size[PART_SIZE_W*ch+:PART_SIZE_W]),
           .core_time     (core_time),
@@ -340,8 +404,8 @@ module mlg_core #(
           .cfg_kcode            (cfg_kcode[K_CODE_W*ch+:K_CODE_W]),
           .cfg_part_base        (cfg_part_base[PART_BASE_W*ch+:PART_BASE_W]),
           .cfg_part_size        (cfg_part_size[PART_SIZE_W*ch+:PART_SIZE_W]),
-          .cfg_width_tiles      (cfg_width_tiles[7*ch+:7]),
-          .cfg_height_tiles     (cfg_height_tiles[7*ch+:7]),
+          .cfg_width_tiles      (cfg_width_tiles[FRAME_TILES_W*ch+:FRAME_TILES_W]),
+          .cfg_height_tiles     (cfg_height_tiles[FRAME_TILES_W*ch+:FRAME_TILES_W]),
           .hsh_out_valid        (hsh_out_valid),
           .hsh_out_ready        (hsh_out_ready),
           .hsh_out_kind         (hsh_out_kind),
@@ -383,10 +447,10 @@ module mlg_core #(
           .lrn_shadow_on        (lrn_shadow_on[ch]),
           .lrn_busy             (lrn_busy[ch]),
           .lrn_insert           (lrn_insert[ch]),
-          .lrn_lookup_corr_cnt  (lrn_lookup_corr_cnt[4*ch+:4]),
-          .lrn_lookup_unc_cnt   (lrn_lookup_unc_cnt[4*ch+:4]),
-          .lrn_insert_corr_cnt  (lrn_insert_corr_cnt[4*ch+:4]),
-          .lrn_insert_unc_cnt   (lrn_insert_unc_cnt[4*ch+:4]),
+          .lrn_lookup_corr_cnt  (lrn_lookup_corr_cnt[BAND_CNT_W*ch+:BAND_CNT_W]),
+          .lrn_lookup_unc_cnt   (lrn_lookup_unc_cnt[BAND_CNT_W*ch+:BAND_CNT_W]),
+          .lrn_insert_corr_cnt  (lrn_insert_corr_cnt[BAND_CNT_W*ch+:BAND_CNT_W]),
+          .lrn_insert_unc_cnt   (lrn_insert_unc_cnt[BAND_CNT_W*ch+:BAND_CNT_W]),
           .lrn_swap             (lrn_swap[ch]),
           .lrn_swap_deferred    (lrn_swap_deferred[ch]),
           .lrn_swap_pending     (lrn_swap_pending[ch]),
@@ -415,7 +479,7 @@ module mlg_core #(
           .sco_tile        (sco_tile[ch]),
           .sco_trigger     (sco_trigger[ch]),
           .sco_trigger_rise(sco_trigger_rise[ch]),
-          .sco_max_latency (sco_max_latency[16*ch+:16]),
+          .sco_max_latency (sco_max_latency[LATENCY_W*ch+:LATENCY_W]),
           .sco_tmr_fix     (sco_tmr_fix[ch])
       );
     end
@@ -517,6 +581,9 @@ module mlg_core #(
       .tlm_frame_aborted(tlm_frame_aborted)
   );
 
+  // A frame that ingest drops at its frame limit counts as an overrun
+  assign core_overrun = enc_overrun | ing_overload;
+
   mlg_host #(
       .NUM_CHANNELS(NUM_CHANNELS),
       .BANK_DEPTH  (BANK_DEPTH)
@@ -600,7 +667,7 @@ module mlg_core #(
       .ing_sof_taken        (ing_sof_taken),
       .ing_in_frame         (ing_in_frame),
       .ing_pix_accepted     (ing_pix_accepted),
-      .enc_overrun          (enc_overrun),
+      .enc_overrun          (core_overrun),
       .enc_busy             (enc_busy),
       .lrn_active_half      (lrn_active_half),
       .lrn_shadow_on        (lrn_shadow_on),

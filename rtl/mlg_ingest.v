@@ -22,6 +22,7 @@ module mlg_ingest #(
     cfg_dead_table,
     cfg_frame_cfg,
     hst_wdg_fire,
+    tlm_frame_done,
     ing_pix_valid,
     ing_pix_data,
     ing_pix_sat,
@@ -36,14 +37,12 @@ module mlg_ingest #(
     ing_err_kind,
     ing_sof_taken,
     ing_in_frame,
-    ing_pix_accepted
+    ing_pix_accepted,
+    ing_overload
 );
 
   `include "mlg_params.vh"
   `include "mlg_regs.vh"
-
-  localparam DEAD_ENTRY_W = 32;
-  localparam DEAD_TABLE_W = DEAD_ENTRIES * DEAD_ENTRY_W;
 
   input wire clk;
   input wire rst_n;
@@ -64,6 +63,7 @@ module mlg_ingest #(
   input wire [DEAD_TABLE_W-1:0] cfg_dead_table;
   input wire [FCFG_W-1:0] cfg_frame_cfg;
   input wire hst_wdg_fire;
+  input wire tlm_frame_done;
 
   // Pixels to the encoder
   output wire ing_pix_valid;
@@ -83,6 +83,7 @@ module mlg_ingest #(
   output wire ing_sof_taken;
   output wire ing_in_frame;
   output wire ing_pix_accepted;
+  output wire ing_overload;
 
   localparam TUSER_SOF = 0;
   localparam TUSER_EOL = 1;
@@ -95,6 +96,13 @@ module mlg_ingest #(
 
   localparam TILE_SHIFT = 4;
   localparam [TILE_SHIFT-1:0] TILE_LAST = 4'hF;
+  localparam [PIX_COORD_W-1:0] FIRST_ROW_LAST_LINE = TILE_SIZE - 1;
+
+  // Frames with a record that telemetry has not yet taken. The encoder's
+  // marker queue and the telemetry decision queue hold this many.
+  localparam FLIGHT_LIMIT = 4;
+  localparam FLIGHT_W = 3;
+  localparam [FLIGHT_W-1:0] FLIGHT_FULL = FLIGHT_LIMIT;
 
   // Ready and input registers
   reg                     ing_ready_r;
@@ -142,6 +150,11 @@ module mlg_ingest #(
   reg  [       MAL_W-1:0] ing_err_first_kind_s1;
   wire                    ing_err_second_s1;
   reg  [     STATE_W-1:0] ing_state_next_s1;
+  wire                    ing_record_pixel_s1;
+  wire                    ing_overload_s1;
+  wire                    ing_record_gain_s1;
+  reg  [    FLIGHT_W-1:0] ing_flight_r;
+  reg                     ing_overload_r;
 
   // Stage 2
   reg                     ing_valid_s2;
@@ -260,12 +273,23 @@ module mlg_ingest #(
   end
 
   assign ing_missing_s1 = ing_valid_s1 & ~ing_sof_s1 & (ing_state_r == ST_IDLE);
-  assign ing_pass_s1 = ing_checked_s1 & ~ing_pix_err_s1;
+
+  // Frame limit
+  // The pixel that completes the first tile row would give the frame its
+  // record. With four records still on their way to telemetry we drop the
+  // frame there instead, before the encoder has a row of it, so that no
+  // marker or decision queue can overflow and pair a record wrongly.
+  assign ing_record_pixel_s1 = ing_x_last_s1 & (ing_px_y_s1 == FIRST_ROW_LAST_LINE);
+  assign ing_overload_s1 = ing_checked_s1 & ~ing_pix_err_s1 & ing_record_pixel_s1 &
+      (ing_flight_r == FLIGHT_FULL);
+  assign ing_pass_s1 = ing_checked_s1 & ~ing_pix_err_s1 & ~ing_overload_s1;
+  assign ing_record_gain_s1 = ing_pass_s1 & ing_record_pixel_s1;
   assign ing_done_s1 = ing_pass_s1 & ing_frame_last_s1;
 
   // Aborts of the frame in progress
   // An erroneous first pixel passes nothing on, so its frame needs no abort.
-  assign ing_old_abort_s1 = ing_wdg_abort_s1 | ing_restart_s1 | (ing_pix_err_s1 & ~ing_start_s1);
+  assign ing_old_abort_s1 = ing_wdg_abort_s1 | ing_restart_s1 | (ing_pix_err_s1 & ~ing_start_s1) |
+      ing_overload_s1;
   assign ing_record_s1 = |ing_y_r[PIX_COORD_W-1:TILE_SHIFT];
 
   // Error reports
@@ -291,7 +315,7 @@ module mlg_ingest #(
     ing_state_next_s1 = ing_state_r;
     if (ing_pass_s1) begin
       ing_state_next_s1 = ing_done_s1 ? ST_IDLE : ST_FRAME;
-    end else if (ing_pix_err_s1 | ing_missing_s1 | ing_wdg_abort_s1) begin
+    end else if (ing_pix_err_s1 | ing_missing_s1 | ing_wdg_abort_s1 | ing_overload_s1) begin
       ing_state_next_s1 = ST_DROP;
     end
   end
@@ -339,6 +363,22 @@ module mlg_ingest #(
         ing_err_pend_r      <= ing_err_second_s1;
         ing_err_pend_kind_r <= ing_pix_err_kind_s1;
       end
+    end
+  end
+
+  // Records in flight, gained at the first tile row and released when
+  // telemetry takes the frame's record
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_flight_r   <= {FLIGHT_W{1'b0}};
+      ing_overload_r <= 1'b0;
+    end else if (!cfg_enable) begin
+      ing_flight_r   <= {FLIGHT_W{1'b0}};
+      ing_overload_r <= 1'b0;
+    end else begin
+      ing_flight_r <= ing_flight_r + {{(FLIGHT_W - 1) {1'b0}}, ing_record_gain_s1} -
+          {{(FLIGHT_W - 1) {1'b0}}, tlm_frame_done & (ing_flight_r != {FLIGHT_W{1'b0}})};
+      ing_overload_r <= ing_overload_s1;
     end
   end
 
@@ -435,5 +475,6 @@ module mlg_ingest #(
   assign ing_sof_taken    = ing_sof_taken_r;
   assign ing_in_frame     = ing_in_frame_s1;
   assign ing_pix_accepted = ing_accepted_s1;
+  assign ing_overload     = ing_overload_r;
 
 endmodule

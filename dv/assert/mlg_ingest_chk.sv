@@ -20,7 +20,8 @@ module mlg_ingest_chk (
     input logic [9:0] ing_last_x_r,
     input logic [9:0] ing_last_y_r,
     input logic       ing_err_pend_r,
-    input logic       ing_err_second_s1
+    input logic       ing_err_second_s1,
+    input logic [2:0] ing_flight_r
 );
 
   localparam logic [1:0] ST_FRAME = 2'd1;
@@ -78,6 +79,10 @@ module mlg_ingest_chk (
 
   // Frame ends with a record are a tile row apart, which bounds the
   // token decisions waiting in telemetry
+  // records in flight never pass the queue depths behind them
+  a_flight_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_flight_r <= 3'd4);
+
   a_frame_end_spacing :
   assert property (@(posedge clk) disable iff (!rst_n)
       ing_frame_end |=> !ing_frame_end [* (RECORD_PIXELS - 1)]);
@@ -105,5 +110,6 @@ bind mlg_ingest mlg_ingest_chk u_ingest_chk (
     .ing_last_x_r     (ing_last_x_r),
     .ing_last_y_r     (ing_last_y_r),
     .ing_err_pend_r   (ing_err_pend_r),
-    .ing_err_second_s1(ing_err_second_s1)
+    .ing_err_second_s1(ing_err_second_s1),
+    .ing_flight_r     (ing_flight_r)
 );

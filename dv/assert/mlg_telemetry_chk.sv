@@ -100,9 +100,11 @@ module mlg_token_bucket_chk (
   endclocking
   default disable iff (!rst_n);
 
-  // Decision queue
+  // Decision queue. Ingest keeps at most four frames in flight, and a frame's
+  // own decision is pushed while it is one of them, so a push never finds
+  // the queue full, even in a cycle that also pops.
   a_no_overflow :
-  assert property (tlm_enable && tlm_frame_end && !tlm_decision_pop |-> tlm_decision_cnt < 4);
+  assert property (tlm_enable && tlm_frame_end |-> tlm_decision_cnt < 4);
   a_no_underflow :
   assert property (tlm_decision_pop |-> tlm_decision_cnt != 0);
   a_count_range :

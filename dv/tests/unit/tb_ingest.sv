@@ -72,6 +72,7 @@ module tb;
   logic [DEAD_ENTRIES*32-1:0] cfg_dead_table = '0;
   logic [FCFG_W-1:0] cfg_frame_cfg = '0;
   logic hst_wdg_fire = 1'b0;
+  logic tlm_frame_done = 1'b0;
   logic ing_pix_valid;
   logic [11:0] ing_pix_data;
   logic ing_pix_sat;
@@ -87,6 +88,7 @@ module tb;
   logic ing_sof_taken;
   logic ing_in_frame;
   logic ing_pix_accepted;
+  logic ing_overload;
 
   mlg_ingest #(
       .NUM_CHANNELS(NUM_CHANNELS),
@@ -107,6 +109,7 @@ module tb;
       .cfg_dead_table  (cfg_dead_table),
       .cfg_frame_cfg   (cfg_frame_cfg),
       .hst_wdg_fire    (hst_wdg_fire),
+      .tlm_frame_done  (tlm_frame_done),
       .ing_pix_valid   (ing_pix_valid),
       .ing_pix_data    (ing_pix_data),
       .ing_pix_sat     (ing_pix_sat),
@@ -121,7 +124,8 @@ module tb;
       .ing_err_kind    (ing_err_kind),
       .ing_sof_taken   (ing_sof_taken),
       .ing_in_frame    (ing_in_frame),
-      .ing_pix_accepted(ing_pix_accepted)
+      .ing_pix_accepted(ing_pix_accepted),
+      .ing_overload    (ing_overload)
   );
 
   always #5 clk = ~clk;
@@ -151,6 +155,14 @@ module tb;
   bit m_in_frame_hist[4];
   bit accepted_last = 1'b0;
   bit rst_last = 1'b0;
+  int m_flight = 0;
+  int exp_overload = 0;
+
+  // Telemetry stand-in: each frame end's record is taken a little later,
+  // unless the test holds the records back
+  localparam int FLIGHT_LIMIT = 4;
+  int done_due[$];
+  bit hold_done = 1'b0;
 
   // Event counts of the DUT, for the directed checks
   int n_err[6];
@@ -160,6 +172,7 @@ module tb;
   int n_pix = 0;
   int n_sof_taken = 0;
   int n_accepted = 0;
+  int n_overload = 0;
   int total_frame_end = 0;
   int total_pix = 0;
   int total_err = 0;
@@ -260,6 +273,16 @@ module tb;
       return;
     end
 
+    // Frame limit at the pixel that would give the frame its record
+    if (x_last && m_y == 15) begin
+      if (m_flight >= FLIGHT_LIMIT) begin
+        exp_overload++;
+        m_abort(FLAG_INGEST, now);
+        return;
+      end
+      m_flight++;
+    end
+
     o = '0;
     o.due = now + PIX_LATENCY;
     if (is_dead(m_x, m_y)) begin
@@ -293,6 +316,7 @@ module tb;
 
   task automatic m_reset();
     m_state = M_IDLE;
+    m_flight = 0;
     m_x = 0;
     m_y = 0;
     exp_out.delete();
@@ -421,6 +445,7 @@ module tb;
       end
     end
     if (ing_sof_taken) n_sof_taken++;
+    if (ing_overload) n_overload++;
     if (ing_pix_valid) begin
       n_pix++;
       total_pix++;
@@ -465,10 +490,13 @@ module tb;
       if (accepted) n_accepted++;
 
       if (cfg_enable) begin
+        if (tlm_frame_done && m_flight > 0) m_flight--;
         if (hst_wdg_fire && m_state == M_FRAME) m_abort(FLAG_WATCHDOG, cycle);
         if (accepted) m_pixel(b, cycle);
+        if (ing_frame_end) done_due.push_back(cycle + $urandom_range(1, 40));
       end else begin
-        m_state = M_IDLE;
+        m_state  = M_IDLE;
+        m_flight = 0;
       end
       accepted_last <= accepted;
       m_in_frame_hist[1] = m_in_frame_hist[0];
@@ -484,6 +512,16 @@ module tb;
     if (cfg_enable != enable_last || !rst_n) enable_stable <= 0;
     else if (enable_stable < 100) enable_stable <= enable_stable + 1;
     enable_last <= cfg_enable;
+  end
+
+  always @(negedge clk) begin
+    tlm_frame_done <= 1'b0;
+    if (!rst_n || !cfg_enable) begin
+      done_due.delete();
+    end else if (!hold_done && done_due.size() > 0 && done_due[0] <= cycle) begin
+      void'(done_due.pop_front());
+      tlm_frame_done <= 1'b1;
+    end
   end
 
   // Source, watchdog pulses and frame settings, driven on the falling edge
@@ -585,6 +623,8 @@ module tb;
     n_pix = 0;
     n_sof_taken = 0;
     n_accepted = 0;
+    n_overload = 0;
+    exp_overload = 0;
   endtask
 
   // Hand-derived counts of a directed case
@@ -593,6 +633,9 @@ module tb;
                                input int err1, input int err2, input int err3, input int err4,
                                input int err5);
     wait_drained();
+    if (n_overload != exp_overload)
+      fail($sformatf(
+           "%s: %0d frames dropped at the limit, expected %0d", name, n_overload, exp_overload));
     if (n_pix != pix || n_abort != aborts || n_frame_end != frame_ends || n_sof_taken != sof_taken ||
         n_err[0] != err0 || n_err[1] != err1 || n_err[2] != err2 || n_err[3] != err3 || n_err[4] != err4 ||
         n_err[5] != err5) begin
@@ -759,7 +802,45 @@ module tb;
     set_enable(1'b1);
     push_frame(w, h);
     expect_counts("disabled", 20 * w + w * h, 0, 1, 2, 0, 0, 0, 0, 0, 0);
+
+    // Four records held back: a fifth frame is dropped at the end of its first
+    // tile row, a frame after one record is taken passes again
+    repeat (50) @(posedge clk);
+    hold_done = 1'b1;
+    for (int f = 0; f < 5; f++) push_frame(w, h);
+    wait_drained();
+    if (n_overload != 1) fail($sformatf("%0d frames dropped at the limit, expected 1", n_overload));
+    expect_counts("frame limit", 4 * w * h + 16 * w - 1, 1, 4, 5, 0, 0, 0, 0, 0, 0);
+    push_frame(w, h);
+    expect_counts("frame limit held", 16 * w - 1, 1, 0, 1, 0, 0, 0, 0, 0, 0);
+    hold_done = 1'b0;
+    repeat (50) @(posedge clk);
+    push_frame(w, h);
+    expect_counts("frame limit released", w * h, 0, 1, 1, 0, 0, 0, 0, 0, 0);
     hold_swap = 1'b0;
+  endtask
+
+  // The smallest frame reaches the limit at its last pixel, and a disable
+  // forgets the records in flight
+  task automatic frame_limit_cases();
+    logic swap_before;
+    set_geometry(1, 1);
+    swap_before = cfg_frame_cfg[FCFG_SWAP];
+    cfg_frame_cfg[FCFG_SWAP] = 1'b0;
+    repeat (50) @(posedge clk);
+    clear_counts();
+    hold_done = 1'b1;
+    for (int f = 0; f < 6; f++) push_frame(16, 16);
+    wait_drained();
+    if (n_overload != 2)
+      fail($sformatf("%0d small frames dropped at the limit, expected 2", n_overload));
+    expect_counts("small frame limit", 4 * 256 + 2 * 255, 2, 4, 0, 0, 0, 0, 0, 0, 0);
+    set_enable(1'b0);
+    set_enable(1'b1);
+    for (int f = 0; f < 4; f++) push_frame(16, 16);
+    expect_counts("limit after disable", 4 * 256, 0, 4, 0, 0, 0, 0, 0, 0, 0);
+    hold_done = 1'b0;
+    cfg_frame_cfg[FCFG_SWAP] = swap_before;
   endtask
 
   // Dead pixels and saturation on a 32x32 frame, checked on the output image
@@ -850,6 +931,7 @@ module tb;
     // Nothing is accepted until enabled, but the channel is always ready
     set_enable(1'b1);
     directed_cases();
+    frame_limit_cases();
     dead_pixel_cases();
 
     // Bubbles, settings churn and random watchdog pulses on the directed set
