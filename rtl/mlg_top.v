@@ -1,0 +1,300 @@
+// Malegaon-AD block: mlg_core inside the P1500 test wrapper
+module mlg_top #(
+    parameter NUM_CHANNELS = 4,
+    parameter BANK_DEPTH   = 4096
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input  wire [16*NUM_CHANNELS-1:0] pix_tdata,
+    input  wire [ 2*NUM_CHANNELS-1:0] pix_tuser,
+    input  wire [   NUM_CHANNELS-1:0] pix_tlast,
+    input  wire [   NUM_CHANNELS-1:0] pix_tvalid,
+    output wire [   NUM_CHANNELS-1:0] pix_tready,
+
+    output wire [31:0] tlm_tdata,
+    output wire        tlm_tlast,
+    output wire        tlm_tvalid,
+    input  wire        tlm_tready,
+
+    input  wire [11:0] apb_paddr,
+    input  wire        apb_psel,
+    input  wire        apb_penable,
+    input  wire        apb_pwrite,
+    input  wire [31:0] apb_pwdata,
+    input  wire [ 3:0] apb_pstrb,
+    input  wire [ 2:0] apb_pprot,
+    output wire [31:0] apb_prdata,
+    output wire        apb_pready,
+    output wire        apb_pslverr,
+
+    input  wire [ 3:0] axi_awid,
+    input  wire [17:0] axi_awaddr,
+    input  wire [ 7:0] axi_awlen,
+    input  wire [ 2:0] axi_awsize,
+    input  wire [ 1:0] axi_awburst,
+    input  wire        axi_awvalid,
+    output wire        axi_awready,
+    input  wire [63:0] axi_wdata,
+    input  wire [ 7:0] axi_wstrb,
+    input  wire        axi_wlast,
+    input  wire        axi_wvalid,
+    output wire        axi_wready,
+    output wire [ 3:0] axi_bid,
+    output wire [ 1:0] axi_bresp,
+    output wire        axi_bvalid,
+    input  wire        axi_bready,
+    input  wire [ 3:0] axi_arid,
+    input  wire [17:0] axi_araddr,
+    input  wire [ 7:0] axi_arlen,
+    input  wire [ 2:0] axi_arsize,
+    input  wire [ 1:0] axi_arburst,
+    input  wire        axi_arvalid,
+    output wire        axi_arready,
+    output wire [ 3:0] axi_rid,
+    output wire [63:0] axi_rdata,
+    output wire [ 1:0] axi_rresp,
+    output wire        axi_rlast,
+    output wire        axi_rvalid,
+    input  wire        axi_rready,
+
+    output wire irq_error,
+    output wire irq_event,
+
+    // Wrapper serial port
+    input  wire wrck,
+    input  wire wrstn,
+    input  wire wsi,
+    output wire wso,
+    input  wire selectwir,
+    input  wire capturewr,
+    input  wire shiftwr,
+    input  wire updatewr
+);
+
+  // Core side of the boundary cells
+  wire [16*NUM_CHANNELS-1:0] core_pix_tdata;
+  wire [ 2*NUM_CHANNELS-1:0] core_pix_tuser;
+  wire [   NUM_CHANNELS-1:0] core_pix_tlast;
+  wire [   NUM_CHANNELS-1:0] core_pix_tvalid;
+  wire [   NUM_CHANNELS-1:0] core_pix_tready;
+  wire [31:0] core_tlm_tdata;
+  wire core_tlm_tlast;
+  wire core_tlm_tvalid;
+  wire core_tlm_tready;
+  wire [11:0] core_apb_paddr;
+  wire core_apb_psel;
+  wire core_apb_penable;
+  wire core_apb_pwrite;
+  wire [31:0] core_apb_pwdata;
+  wire [ 3:0] core_apb_pstrb;
+  wire [ 2:0] core_apb_pprot;
+  wire [31:0] core_apb_prdata;
+  wire core_apb_pready;
+  wire core_apb_pslverr;
+  wire [ 3:0] core_axi_awid;
+  wire [17:0] core_axi_awaddr;
+  wire [ 7:0] core_axi_awlen;
+  wire [ 2:0] core_axi_awsize;
+  wire [ 1:0] core_axi_awburst;
+  wire core_axi_awvalid;
+  wire core_axi_awready;
+  wire [63:0] core_axi_wdata;
+  wire [ 7:0] core_axi_wstrb;
+  wire core_axi_wlast;
+  wire core_axi_wvalid;
+  wire core_axi_wready;
+  wire [ 3:0] core_axi_bid;
+  wire [ 1:0] core_axi_bresp;
+  wire core_axi_bvalid;
+  wire core_axi_bready;
+  wire [ 3:0] core_axi_arid;
+  wire [17:0] core_axi_araddr;
+  wire [ 7:0] core_axi_arlen;
+  wire [ 2:0] core_axi_arsize;
+  wire [ 1:0] core_axi_arburst;
+  wire core_axi_arvalid;
+  wire core_axi_arready;
+  wire [ 3:0] core_axi_rid;
+  wire [63:0] core_axi_rdata;
+  wire [ 1:0] core_axi_rresp;
+  wire core_axi_rlast;
+  wire core_axi_rvalid;
+  wire core_axi_rready;
+  wire core_irq_error;
+  wire core_irq_event;
+
+  mlg_core #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .BANK_DEPTH  (BANK_DEPTH)
+  ) u_core (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pix_tdata(core_pix_tdata),
+      .pix_tuser(core_pix_tuser),
+      .pix_tlast(core_pix_tlast),
+      .pix_tvalid(core_pix_tvalid),
+      .pix_tready(core_pix_tready),
+      .tlm_tdata(core_tlm_tdata),
+      .tlm_tlast(core_tlm_tlast),
+      .tlm_tvalid(core_tlm_tvalid),
+      .tlm_tready(core_tlm_tready),
+      .apb_paddr(core_apb_paddr),
+      .apb_psel(core_apb_psel),
+      .apb_penable(core_apb_penable),
+      .apb_pwrite(core_apb_pwrite),
+      .apb_pwdata(core_apb_pwdata),
+      .apb_pstrb(core_apb_pstrb),
+      .apb_pprot(core_apb_pprot),
+      .apb_prdata(core_apb_prdata),
+      .apb_pready(core_apb_pready),
+      .apb_pslverr(core_apb_pslverr),
+      .axi_awid(core_axi_awid),
+      .axi_awaddr(core_axi_awaddr),
+      .axi_awlen(core_axi_awlen),
+      .axi_awsize(core_axi_awsize),
+      .axi_awburst(core_axi_awburst),
+      .axi_awvalid(core_axi_awvalid),
+      .axi_awready(core_axi_awready),
+      .axi_wdata(core_axi_wdata),
+      .axi_wstrb(core_axi_wstrb),
+      .axi_wlast(core_axi_wlast),
+      .axi_wvalid(core_axi_wvalid),
+      .axi_wready(core_axi_wready),
+      .axi_bid(core_axi_bid),
+      .axi_bresp(core_axi_bresp),
+      .axi_bvalid(core_axi_bvalid),
+      .axi_bready(core_axi_bready),
+      .axi_arid(core_axi_arid),
+      .axi_araddr(core_axi_araddr),
+      .axi_arlen(core_axi_arlen),
+      .axi_arsize(core_axi_arsize),
+      .axi_arburst(core_axi_arburst),
+      .axi_arvalid(core_axi_arvalid),
+      .axi_arready(core_axi_arready),
+      .axi_rid(core_axi_rid),
+      .axi_rdata(core_axi_rdata),
+      .axi_rresp(core_axi_rresp),
+      .axi_rlast(core_axi_rlast),
+      .axi_rvalid(core_axi_rvalid),
+      .axi_rready(core_axi_rready),
+      .irq_error(core_irq_error),
+      .irq_event(core_irq_event)
+  );
+
+  mlg_wrapper #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_wrapper (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wrck(wrck),
+      .wrstn(wrstn),
+      .wsi(wsi),
+      .wso(wso),
+      .selectwir(selectwir),
+      .capturewr(capturewr),
+      .shiftwr(shiftwr),
+      .updatewr(updatewr),
+      .pix_tdata(pix_tdata),
+      .pix_tuser(pix_tuser),
+      .pix_tlast(pix_tlast),
+      .pix_tvalid(pix_tvalid),
+      .pix_tready(pix_tready),
+      .tlm_tdata(tlm_tdata),
+      .tlm_tlast(tlm_tlast),
+      .tlm_tvalid(tlm_tvalid),
+      .tlm_tready(tlm_tready),
+      .apb_paddr(apb_paddr),
+      .apb_psel(apb_psel),
+      .apb_penable(apb_penable),
+      .apb_pwrite(apb_pwrite),
+      .apb_pwdata(apb_pwdata),
+      .apb_pstrb(apb_pstrb),
+      .apb_pprot(apb_pprot),
+      .apb_prdata(apb_prdata),
+      .apb_pready(apb_pready),
+      .apb_pslverr(apb_pslverr),
+      .axi_awid(axi_awid),
+      .axi_awaddr(axi_awaddr),
+      .axi_awlen(axi_awlen),
+      .axi_awsize(axi_awsize),
+      .axi_awburst(axi_awburst),
+      .axi_awvalid(axi_awvalid),
+      .axi_awready(axi_awready),
+      .axi_wdata(axi_wdata),
+      .axi_wstrb(axi_wstrb),
+      .axi_wlast(axi_wlast),
+      .axi_wvalid(axi_wvalid),
+      .axi_wready(axi_wready),
+      .axi_bid(axi_bid),
+      .axi_bresp(axi_bresp),
+      .axi_bvalid(axi_bvalid),
+      .axi_bready(axi_bready),
+      .axi_arid(axi_arid),
+      .axi_araddr(axi_araddr),
+      .axi_arlen(axi_arlen),
+      .axi_arsize(axi_arsize),
+      .axi_arburst(axi_arburst),
+      .axi_arvalid(axi_arvalid),
+      .axi_arready(axi_arready),
+      .axi_rid(axi_rid),
+      .axi_rdata(axi_rdata),
+      .axi_rresp(axi_rresp),
+      .axi_rlast(axi_rlast),
+      .axi_rvalid(axi_rvalid),
+      .axi_rready(axi_rready),
+      .irq_error(irq_error),
+      .irq_event(irq_event),
+      .core_pix_tdata(core_pix_tdata),
+      .core_pix_tuser(core_pix_tuser),
+      .core_pix_tlast(core_pix_tlast),
+      .core_pix_tvalid(core_pix_tvalid),
+      .core_pix_tready(core_pix_tready),
+      .core_tlm_tdata(core_tlm_tdata),
+      .core_tlm_tlast(core_tlm_tlast),
+      .core_tlm_tvalid(core_tlm_tvalid),
+      .core_tlm_tready(core_tlm_tready),
+      .core_apb_paddr(core_apb_paddr),
+      .core_apb_psel(core_apb_psel),
+      .core_apb_penable(core_apb_penable),
+      .core_apb_pwrite(core_apb_pwrite),
+      .core_apb_pwdata(core_apb_pwdata),
+      .core_apb_pstrb(core_apb_pstrb),
+      .core_apb_pprot(core_apb_pprot),
+      .core_apb_prdata(core_apb_prdata),
+      .core_apb_pready(core_apb_pready),
+      .core_apb_pslverr(core_apb_pslverr),
+      .core_axi_awid(core_axi_awid),
+      .core_axi_awaddr(core_axi_awaddr),
+      .core_axi_awlen(core_axi_awlen),
+      .core_axi_awsize(core_axi_awsize),
+      .core_axi_awburst(core_axi_awburst),
+      .core_axi_awvalid(core_axi_awvalid),
+      .core_axi_awready(core_axi_awready),
+      .core_axi_wdata(core_axi_wdata),
+      .core_axi_wstrb(core_axi_wstrb),
+      .core_axi_wlast(core_axi_wlast),
+      .core_axi_wvalid(core_axi_wvalid),
+      .core_axi_wready(core_axi_wready),
+      .core_axi_bid(core_axi_bid),
+      .core_axi_bresp(core_axi_bresp),
+      .core_axi_bvalid(core_axi_bvalid),
+      .core_axi_bready(core_axi_bready),
+      .core_axi_arid(core_axi_arid),
+      .core_axi_araddr(core_axi_araddr),
+      .core_axi_arlen(core_axi_arlen),
+      .core_axi_arsize(core_axi_arsize),
+      .core_axi_arburst(core_axi_arburst),
+      .core_axi_arvalid(core_axi_arvalid),
+      .core_axi_arready(core_axi_arready),
+      .core_axi_rid(core_axi_rid),
+      .core_axi_rdata(core_axi_rdata),
+      .core_axi_rresp(core_axi_rresp),
+      .core_axi_rlast(core_axi_rlast),
+      .core_axi_rvalid(core_axi_rvalid),
+      .core_axi_rready(core_axi_rready),
+      .core_irq_error(core_irq_error),
+      .core_irq_event(core_irq_event)
+  );
+
+endmodule

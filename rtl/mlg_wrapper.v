@@ -1,0 +1,355 @@
+// P1500 test wrapper around the core's functional ports. Every functional
+// input and output bit passes one boundary cell, inputs first, then outputs,
+// in the order of the port list below. The test instructions switch the
+// cells to their update stages directly from the WIR, while the W_SAFE
+// forcing on the core side goes through mlg_wrapper_safe.
+module mlg_wrapper #(
+    parameter NUM_CHANNELS = 4
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Wrapper serial port
+    input  wire wrck,
+    input  wire wrstn,
+    input  wire wsi,
+    output wire wso,
+    input  wire selectwir,
+    input  wire capturewr,
+    input  wire shiftwr,
+    input  wire updatewr,
+
+    // Pins
+    input  wire [16*NUM_CHANNELS-1:0] pix_tdata,
+    input  wire [ 2*NUM_CHANNELS-1:0] pix_tuser,
+    input  wire [   NUM_CHANNELS-1:0] pix_tlast,
+    input  wire [   NUM_CHANNELS-1:0] pix_tvalid,
+    output wire [   NUM_CHANNELS-1:0] pix_tready,
+
+    output wire [31:0] tlm_tdata,
+    output wire        tlm_tlast,
+    output wire        tlm_tvalid,
+    input  wire        tlm_tready,
+
+    input  wire [11:0] apb_paddr,
+    input  wire        apb_psel,
+    input  wire        apb_penable,
+    input  wire        apb_pwrite,
+    input  wire [31:0] apb_pwdata,
+    input  wire [ 3:0] apb_pstrb,
+    input  wire [ 2:0] apb_pprot,
+    output wire [31:0] apb_prdata,
+    output wire        apb_pready,
+    output wire        apb_pslverr,
+
+    input  wire [ 3:0] axi_awid,
+    input  wire [17:0] axi_awaddr,
+    input  wire [ 7:0] axi_awlen,
+    input  wire [ 2:0] axi_awsize,
+    input  wire [ 1:0] axi_awburst,
+    input  wire        axi_awvalid,
+    output wire        axi_awready,
+    input  wire [63:0] axi_wdata,
+    input  wire [ 7:0] axi_wstrb,
+    input  wire        axi_wlast,
+    input  wire        axi_wvalid,
+    output wire        axi_wready,
+    output wire [ 3:0] axi_bid,
+    output wire [ 1:0] axi_bresp,
+    output wire        axi_bvalid,
+    input  wire        axi_bready,
+    input  wire [ 3:0] axi_arid,
+    input  wire [17:0] axi_araddr,
+    input  wire [ 7:0] axi_arlen,
+    input  wire [ 2:0] axi_arsize,
+    input  wire [ 1:0] axi_arburst,
+    input  wire        axi_arvalid,
+    output wire        axi_arready,
+    output wire [ 3:0] axi_rid,
+    output wire [63:0] axi_rdata,
+    output wire [ 1:0] axi_rresp,
+    output wire        axi_rlast,
+    output wire        axi_rvalid,
+    input  wire        axi_rready,
+
+    output wire irq_error,
+    output wire irq_event,
+
+    // Core side
+    output wire [16*NUM_CHANNELS-1:0] core_pix_tdata,
+    output wire [ 2*NUM_CHANNELS-1:0] core_pix_tuser,
+    output wire [   NUM_CHANNELS-1:0] core_pix_tlast,
+    output wire [   NUM_CHANNELS-1:0] core_pix_tvalid,
+    input  wire [   NUM_CHANNELS-1:0] core_pix_tready,
+
+    input  wire [31:0] core_tlm_tdata,
+    input  wire        core_tlm_tlast,
+    input  wire        core_tlm_tvalid,
+    output wire        core_tlm_tready,
+
+    output wire [11:0] core_apb_paddr,
+    output wire        core_apb_psel,
+    output wire        core_apb_penable,
+    output wire        core_apb_pwrite,
+    output wire [31:0] core_apb_pwdata,
+    output wire [ 3:0] core_apb_pstrb,
+    output wire [ 2:0] core_apb_pprot,
+    input  wire [31:0] core_apb_prdata,
+    input  wire        core_apb_pready,
+    input  wire        core_apb_pslverr,
+
+    output wire [ 3:0] core_axi_awid,
+    output wire [17:0] core_axi_awaddr,
+    output wire [ 7:0] core_axi_awlen,
+    output wire [ 2:0] core_axi_awsize,
+    output wire [ 1:0] core_axi_awburst,
+    output wire        core_axi_awvalid,
+    input  wire        core_axi_awready,
+    output wire [63:0] core_axi_wdata,
+    output wire [ 7:0] core_axi_wstrb,
+    output wire        core_axi_wlast,
+    output wire        core_axi_wvalid,
+    input  wire        core_axi_wready,
+    input  wire [ 3:0] core_axi_bid,
+    input  wire [ 1:0] core_axi_bresp,
+    input  wire        core_axi_bvalid,
+    output wire        core_axi_bready,
+    output wire [ 3:0] core_axi_arid,
+    output wire [17:0] core_axi_araddr,
+    output wire [ 7:0] core_axi_arlen,
+    output wire [ 2:0] core_axi_arsize,
+    output wire [ 1:0] core_axi_arburst,
+    output wire        core_axi_arvalid,
+    input  wire        core_axi_arready,
+    input  wire [ 3:0] core_axi_rid,
+    input  wire [63:0] core_axi_rdata,
+    input  wire [ 1:0] core_axi_rresp,
+    input  wire        core_axi_rlast,
+    input  wire        core_axi_rvalid,
+    output wire        core_axi_rready,
+
+    input wire core_irq_error,
+    input wire core_irq_event
+);
+
+  localparam NC = NUM_CHANNELS;
+
+  // Boundary cells per port group
+  localparam PIX_IN_W = 20 * NC;
+  localparam TLM_IN_W = 1;
+  localparam APB_IN_W = 54;
+  localparam AXI_IN_W = 148;
+  localparam PIX_OUT_W = NC;
+  localparam TLM_OUT_W = 34;
+  localparam APB_OUT_W = 34;
+  localparam AXI_OUT_W = 82;
+  localparam IRQ_OUT_W = 2;
+  localparam WBR_IN_W = PIX_IN_W + TLM_IN_W + APB_IN_W + AXI_IN_W;
+  localparam WBR_OUT_W = PIX_OUT_W + TLM_OUT_W + APB_OUT_W + AXI_OUT_W + IRQ_OUT_W;
+  localparam WBR_W = WBR_IN_W + WBR_OUT_W;
+
+  // Instruction decode and serial output
+  wire wrp_wbr_shift_en;
+  wire wrp_wbr_capture_en;
+  wire wrp_wbr_update_en;
+  wire wrp_in_test;
+  wire wrp_out_test;
+  wire wrp_safe_sel;
+  wire [WBR_W:0] wrp_scan;
+
+  mlg_wrapper_wir u_wir (
+      .wrck              (wrck),
+      .wrstn             (wrstn),
+      .wsi               (wsi),
+      .selectwir         (selectwir),
+      .capturewr         (capturewr),
+      .shiftwr           (shiftwr),
+      .updatewr          (updatewr),
+      .wbr_scan_out      (wrp_scan[WBR_W]),
+      .wso               (wso),
+      .wrp_wbr_shift_en  (wrp_wbr_shift_en),
+      .wrp_wbr_capture_en(wrp_wbr_capture_en),
+      .wrp_wbr_update_en (wrp_wbr_update_en),
+      .wrp_in_test       (wrp_in_test),
+      .wrp_out_test      (wrp_out_test),
+      .wrp_safe_sel      (wrp_safe_sel)
+  );
+
+  // W_SAFE forcing
+  wire wrp_force;
+  wire wrp_apb_psel_cell;
+  wire wrp_apb_penable_cell;
+  wire wrp_apb_pready_held;
+
+  mlg_wrapper_safe u_safe (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .wrp_safe_sel    (wrp_safe_sel),
+      .apb_psel_pin    (wrp_apb_psel_cell),
+      .apb_penable_pin (wrp_apb_penable_cell),
+      .apb_pready_core (core_apb_pready),
+      .wrp_force       (wrp_force),
+      .apb_psel_core   (core_apb_psel),
+      .apb_penable_core(core_apb_penable),
+      .apb_pready_pin  (wrp_apb_pready_held)
+  );
+
+  // Inputs in cell order, bit 0 nearest wsi
+  wire [WBR_IN_W-1:0] wrp_pin_in = {
+    axi_rready,
+    axi_arvalid,
+    axi_arburst,
+    axi_arsize,
+    axi_arlen,
+    axi_araddr,
+    axi_arid,
+    axi_bready,
+    axi_wvalid,
+    axi_wlast,
+    axi_wstrb,
+    axi_wdata,
+    axi_awvalid,
+    axi_awburst,
+    axi_awsize,
+    axi_awlen,
+    axi_awaddr,
+    axi_awid,
+    apb_pprot,
+    apb_pstrb,
+    apb_pwdata,
+    apb_pwrite,
+    apb_penable,
+    apb_psel,
+    apb_paddr,
+    tlm_tready,
+    pix_tvalid,
+    pix_tlast,
+    pix_tuser,
+    pix_tdata
+  };
+
+  // Outputs in cell order, with the W_SAFE forcing of valid, ready and interrupts
+  wire wrp_pass = ~wrp_force;
+  wire [WBR_OUT_W-1:0] wrp_core_out = {
+    core_irq_event & wrp_pass,
+    core_irq_error & wrp_pass,
+    core_axi_rvalid & wrp_pass,
+    core_axi_rlast,
+    core_axi_rresp,
+    core_axi_rdata,
+    core_axi_rid,
+    core_axi_arready & wrp_pass,
+    core_axi_bvalid & wrp_pass,
+    core_axi_bresp,
+    core_axi_bid,
+    core_axi_wready & wrp_pass,
+    core_axi_awready & wrp_pass,
+    core_apb_pslverr,
+    wrp_apb_pready_held,
+    core_apb_prdata,
+    core_tlm_tvalid & wrp_pass,
+    core_tlm_tlast,
+    core_tlm_tdata,
+    core_pix_tready & {NC{wrp_pass}}
+  };
+
+  // Boundary register
+  wire [WBR_W-1:0] wrp_func_in = {wrp_core_out, wrp_pin_in};
+  wire [WBR_W-1:0] wrp_test_en = {{WBR_OUT_W{wrp_out_test}}, {WBR_IN_W{wrp_in_test}}};
+  wire [WBR_W-1:0] wrp_func_out;
+
+  assign wrp_scan[0] = wsi;
+
+  genvar bit_index;
+  generate
+    for (bit_index = 0; bit_index < WBR_W; bit_index = bit_index + 1) begin : gen_cell
+      mlg_wbr_cell u_cell (
+          .wrck           (wrck),
+          .wrstn          (wrstn),
+          .cell_scan_in   (wrp_scan[bit_index]),
+          .cell_shift_en  (wrp_wbr_shift_en),
+          .cell_capture_en(wrp_wbr_capture_en),
+          .cell_update_en (wrp_wbr_update_en),
+          .cell_test_en   (wrp_test_en[bit_index]),
+          .cell_func_in   (wrp_func_in[bit_index]),
+          .cell_scan_out  (wrp_scan[bit_index+1]),
+          .cell_func_out  (wrp_func_out[bit_index])
+      );
+    end
+  endgenerate
+
+  // Core inputs
+  wire [NC-1:0] wrp_pix_tvalid_cell;
+  wire wrp_tlm_tready_cell;
+  wire wrp_axi_awvalid_cell;
+  wire wrp_axi_wvalid_cell;
+  wire wrp_axi_bready_cell;
+  wire wrp_axi_arvalid_cell;
+  wire wrp_axi_rready_cell;
+
+  assign {
+    wrp_axi_rready_cell,
+    wrp_axi_arvalid_cell,
+    core_axi_arburst,
+    core_axi_arsize,
+    core_axi_arlen,
+    core_axi_araddr,
+    core_axi_arid,
+    wrp_axi_bready_cell,
+    wrp_axi_wvalid_cell,
+    core_axi_wlast,
+    core_axi_wstrb,
+    core_axi_wdata,
+    wrp_axi_awvalid_cell,
+    core_axi_awburst,
+    core_axi_awsize,
+    core_axi_awlen,
+    core_axi_awaddr,
+    core_axi_awid,
+    core_apb_pprot,
+    core_apb_pstrb,
+    core_apb_pwdata,
+    core_apb_pwrite,
+    wrp_apb_penable_cell,
+    wrp_apb_psel_cell,
+    core_apb_paddr,
+    wrp_tlm_tready_cell,
+    wrp_pix_tvalid_cell,
+    core_pix_tlast,
+    core_pix_tuser,
+    core_pix_tdata
+  } = wrp_func_out[WBR_IN_W-1:0];
+
+  assign core_pix_tvalid = wrp_pix_tvalid_cell & {NC{wrp_pass}};
+  assign core_tlm_tready = wrp_tlm_tready_cell & wrp_pass;
+  assign core_axi_awvalid = wrp_axi_awvalid_cell & wrp_pass;
+  assign core_axi_wvalid = wrp_axi_wvalid_cell & wrp_pass;
+  assign core_axi_bready = wrp_axi_bready_cell & wrp_pass;
+  assign core_axi_arvalid = wrp_axi_arvalid_cell & wrp_pass;
+  assign core_axi_rready = wrp_axi_rready_cell & wrp_pass;
+
+  // Pins
+  assign {
+    irq_event,
+    irq_error,
+    axi_rvalid,
+    axi_rlast,
+    axi_rresp,
+    axi_rdata,
+    axi_rid,
+    axi_arready,
+    axi_bvalid,
+    axi_bresp,
+    axi_bid,
+    axi_wready,
+    axi_awready,
+    apb_pslverr,
+    apb_pready,
+    apb_prdata,
+    tlm_tvalid,
+    tlm_tlast,
+    tlm_tdata,
+    pix_tready
+  } = wrp_func_out[WBR_W-1:WBR_IN_W];
+
+endmodule
