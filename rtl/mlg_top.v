@@ -3,121 +3,185 @@ module mlg_top #(
     parameter NUM_CHANNELS = 4,
     parameter BANK_DEPTH   = 4096
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    input  wire [16*NUM_CHANNELS-1:0] pix_tdata,
-    input  wire [ 2*NUM_CHANNELS-1:0] pix_tuser,
-    input  wire [   NUM_CHANNELS-1:0] pix_tlast,
-    input  wire [   NUM_CHANNELS-1:0] pix_tvalid,
-    output wire [   NUM_CHANNELS-1:0] pix_tready,
-
-    output wire [31:0] tlm_tdata,
-    output wire        tlm_tlast,
-    output wire        tlm_tvalid,
-    input  wire        tlm_tready,
-
-    input  wire [11:0] apb_paddr,
-    input  wire        apb_psel,
-    input  wire        apb_penable,
-    input  wire        apb_pwrite,
-    input  wire [31:0] apb_pwdata,
-    input  wire [ 3:0] apb_pstrb,
-    input  wire [ 2:0] apb_pprot,
-    output wire [31:0] apb_prdata,
-    output wire        apb_pready,
-    output wire        apb_pslverr,
-
-    input  wire [ 3:0] axi_awid,
-    input  wire [17:0] axi_awaddr,
-    input  wire [ 7:0] axi_awlen,
-    input  wire [ 2:0] axi_awsize,
-    input  wire [ 1:0] axi_awburst,
-    input  wire        axi_awvalid,
-    output wire        axi_awready,
-    input  wire [63:0] axi_wdata,
-    input  wire [ 7:0] axi_wstrb,
-    input  wire        axi_wlast,
-    input  wire        axi_wvalid,
-    output wire        axi_wready,
-    output wire [ 3:0] axi_bid,
-    output wire [ 1:0] axi_bresp,
-    output wire        axi_bvalid,
-    input  wire        axi_bready,
-    input  wire [ 3:0] axi_arid,
-    input  wire [17:0] axi_araddr,
-    input  wire [ 7:0] axi_arlen,
-    input  wire [ 2:0] axi_arsize,
-    input  wire [ 1:0] axi_arburst,
-    input  wire        axi_arvalid,
-    output wire        axi_arready,
-    output wire [ 3:0] axi_rid,
-    output wire [63:0] axi_rdata,
-    output wire [ 1:0] axi_rresp,
-    output wire        axi_rlast,
-    output wire        axi_rvalid,
-    input  wire        axi_rready,
-
-    output wire irq_error,
-    output wire irq_event,
-
-    // Wrapper serial port
-    input  wire wrck,
-    input  wire wrstn,
-    input  wire wsi,
-    output wire wso,
-    input  wire selectwir,
-    input  wire capturewr,
-    input  wire shiftwr,
-    input  wire updatewr
+    clk,
+    rst_n,
+    pix_tdata,
+    pix_tuser,
+    pix_tlast,
+    pix_tvalid,
+    pix_tready,
+    tlm_tdata,
+    tlm_tlast,
+    tlm_tvalid,
+    tlm_tready,
+    apb_paddr,
+    apb_psel,
+    apb_penable,
+    apb_pwrite,
+    apb_pwdata,
+    apb_pstrb,
+    apb_pprot,
+    apb_prdata,
+    apb_pready,
+    apb_pslverr,
+    axi_awid,
+    axi_awaddr,
+    axi_awlen,
+    axi_awsize,
+    axi_awburst,
+    axi_awvalid,
+    axi_awready,
+    axi_wdata,
+    axi_wstrb,
+    axi_wlast,
+    axi_wvalid,
+    axi_wready,
+    axi_bid,
+    axi_bresp,
+    axi_bvalid,
+    axi_bready,
+    axi_arid,
+    axi_araddr,
+    axi_arlen,
+    axi_arsize,
+    axi_arburst,
+    axi_arvalid,
+    axi_arready,
+    axi_rid,
+    axi_rdata,
+    axi_rresp,
+    axi_rlast,
+    axi_rvalid,
+    axi_rready,
+    irq_error,
+    irq_event,
+    wrck,
+    wrstn,
+    wsi,
+    wso,
+    selectwir,
+    capturewr,
+    shiftwr,
+    updatewr
 );
 
+  `include "mlg_params.vh"
+  `include "mlg_regs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire [NUM_CHANNELS*PIX_BUS_W-1:0] pix_tdata;
+  input wire [NUM_CHANNELS*PIX_USER_W-1:0] pix_tuser;
+  input wire [NUM_CHANNELS-1:0] pix_tlast;
+  input wire [NUM_CHANNELS-1:0] pix_tvalid;
+  output wire [NUM_CHANNELS-1:0] pix_tready;
+
+  output wire [TLM_DATA_W-1:0] tlm_tdata;
+  output wire tlm_tlast;
+  output wire tlm_tvalid;
+  input wire tlm_tready;
+
+  input wire [REG_ADDR_W-1:0] apb_paddr;
+  input wire apb_psel;
+  input wire apb_penable;
+  input wire apb_pwrite;
+  input wire [REG_DATA_W-1:0] apb_pwdata;
+  input wire [APB_STRB_W-1:0] apb_pstrb;
+  input wire [APB_PROT_W-1:0] apb_pprot;
+  output wire [REG_DATA_W-1:0] apb_prdata;
+  output wire apb_pready;
+  output wire apb_pslverr;
+
+  input wire [AXI_ID_W-1:0] axi_awid;
+  input wire [AXI_ADDR_W-1:0] axi_awaddr;
+  input wire [AXI_LEN_W-1:0] axi_awlen;
+  input wire [AXI_SIZE_W-1:0] axi_awsize;
+  input wire [AXI_BURST_W-1:0] axi_awburst;
+  input wire axi_awvalid;
+  output wire axi_awready;
+  input wire [AXI_DATA_W-1:0] axi_wdata;
+  input wire [AXI_STRB_W-1:0] axi_wstrb;
+  input wire axi_wlast;
+  input wire axi_wvalid;
+  output wire axi_wready;
+  output wire [AXI_ID_W-1:0] axi_bid;
+  output wire [AXI_RESP_W-1:0] axi_bresp;
+  output wire axi_bvalid;
+  input wire axi_bready;
+  input wire [AXI_ID_W-1:0] axi_arid;
+  input wire [AXI_ADDR_W-1:0] axi_araddr;
+  input wire [AXI_LEN_W-1:0] axi_arlen;
+  input wire [AXI_SIZE_W-1:0] axi_arsize;
+  input wire [AXI_BURST_W-1:0] axi_arburst;
+  input wire axi_arvalid;
+  output wire axi_arready;
+  output wire [AXI_ID_W-1:0] axi_rid;
+  output wire [AXI_DATA_W-1:0] axi_rdata;
+  output wire [AXI_RESP_W-1:0] axi_rresp;
+  output wire axi_rlast;
+  output wire axi_rvalid;
+  input wire axi_rready;
+
+  output wire irq_error;
+  output wire irq_event;
+
+  // Wrapper serial port
+  input wire wrck;
+  input wire wrstn;
+  input wire wsi;
+  output wire wso;
+  input wire selectwir;
+  input wire capturewr;
+  input wire shiftwr;
+  input wire updatewr;
+
   // Core side of the boundary cells
-  wire [16*NUM_CHANNELS-1:0] core_pix_tdata;
-  wire [ 2*NUM_CHANNELS-1:0] core_pix_tuser;
-  wire [   NUM_CHANNELS-1:0] core_pix_tlast;
-  wire [   NUM_CHANNELS-1:0] core_pix_tvalid;
-  wire [   NUM_CHANNELS-1:0] core_pix_tready;
-  wire [31:0] core_tlm_tdata;
+  wire [NUM_CHANNELS*PIX_BUS_W-1:0] core_pix_tdata;
+  wire [NUM_CHANNELS*PIX_USER_W-1:0] core_pix_tuser;
+  wire [NUM_CHANNELS-1:0] core_pix_tlast;
+  wire [NUM_CHANNELS-1:0] core_pix_tvalid;
+  wire [NUM_CHANNELS-1:0] core_pix_tready;
+  wire [TLM_DATA_W-1:0] core_tlm_tdata;
   wire core_tlm_tlast;
   wire core_tlm_tvalid;
   wire core_tlm_tready;
-  wire [11:0] core_apb_paddr;
+  wire [REG_ADDR_W-1:0] core_apb_paddr;
   wire core_apb_psel;
   wire core_apb_penable;
   wire core_apb_pwrite;
-  wire [31:0] core_apb_pwdata;
-  wire [ 3:0] core_apb_pstrb;
-  wire [ 2:0] core_apb_pprot;
-  wire [31:0] core_apb_prdata;
+  wire [REG_DATA_W-1:0] core_apb_pwdata;
+  wire [APB_STRB_W-1:0] core_apb_pstrb;
+  wire [APB_PROT_W-1:0] core_apb_pprot;
+  wire [REG_DATA_W-1:0] core_apb_prdata;
   wire core_apb_pready;
   wire core_apb_pslverr;
-  wire [ 3:0] core_axi_awid;
-  wire [17:0] core_axi_awaddr;
-  wire [ 7:0] core_axi_awlen;
-  wire [ 2:0] core_axi_awsize;
-  wire [ 1:0] core_axi_awburst;
+  wire [AXI_ID_W-1:0] core_axi_awid;
+  wire [AXI_ADDR_W-1:0] core_axi_awaddr;
+  wire [AXI_LEN_W-1:0] core_axi_awlen;
+  wire [AXI_SIZE_W-1:0] core_axi_awsize;
+  wire [AXI_BURST_W-1:0] core_axi_awburst;
   wire core_axi_awvalid;
   wire core_axi_awready;
-  wire [63:0] core_axi_wdata;
-  wire [ 7:0] core_axi_wstrb;
+  wire [AXI_DATA_W-1:0] core_axi_wdata;
+  wire [AXI_STRB_W-1:0] core_axi_wstrb;
   wire core_axi_wlast;
   wire core_axi_wvalid;
   wire core_axi_wready;
-  wire [ 3:0] core_axi_bid;
-  wire [ 1:0] core_axi_bresp;
+  wire [AXI_ID_W-1:0] core_axi_bid;
+  wire [AXI_RESP_W-1:0] core_axi_bresp;
   wire core_axi_bvalid;
   wire core_axi_bready;
-  wire [ 3:0] core_axi_arid;
-  wire [17:0] core_axi_araddr;
-  wire [ 7:0] core_axi_arlen;
-  wire [ 2:0] core_axi_arsize;
-  wire [ 1:0] core_axi_arburst;
+  wire [AXI_ID_W-1:0] core_axi_arid;
+  wire [AXI_ADDR_W-1:0] core_axi_araddr;
+  wire [AXI_LEN_W-1:0] core_axi_arlen;
+  wire [AXI_SIZE_W-1:0] core_axi_arsize;
+  wire [AXI_BURST_W-1:0] core_axi_arburst;
   wire core_axi_arvalid;
   wire core_axi_arready;
-  wire [ 3:0] core_axi_rid;
-  wire [63:0] core_axi_rdata;
-  wire [ 1:0] core_axi_rresp;
+  wire [AXI_ID_W-1:0] core_axi_rid;
+  wire [AXI_DATA_W-1:0] core_axi_rdata;
+  wire [AXI_RESP_W-1:0] core_axi_rresp;
   wire core_axi_rlast;
   wire core_axi_rvalid;
   wire core_axi_rready;
@@ -183,7 +247,8 @@ module mlg_top #(
   );
 
   mlg_wrapper #(
-      .NUM_CHANNELS(NUM_CHANNELS)
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .BANK_DEPTH  (BANK_DEPTH)
   ) u_wrapper (
       .clk(clk),
       .rst_n(rst_n),

@@ -4,145 +4,262 @@
 // cells to their update stages directly from the WIR, while the W_SAFE
 // forcing on the core side goes through mlg_wrapper_safe.
 module mlg_wrapper #(
-    parameter NUM_CHANNELS = 4
+    parameter NUM_CHANNELS = 4,
+    parameter BANK_DEPTH   = 4096
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // Wrapper serial port
-    input  wire wrck,
-    input  wire wrstn,
-    input  wire wsi,
-    output wire wso,
-    input  wire selectwir,
-    input  wire capturewr,
-    input  wire shiftwr,
-    input  wire updatewr,
-
-    // Pins
-    input  wire [16*NUM_CHANNELS-1:0] pix_tdata,
-    input  wire [ 2*NUM_CHANNELS-1:0] pix_tuser,
-    input  wire [   NUM_CHANNELS-1:0] pix_tlast,
-    input  wire [   NUM_CHANNELS-1:0] pix_tvalid,
-    output wire [   NUM_CHANNELS-1:0] pix_tready,
-
-    output wire [31:0] tlm_tdata,
-    output wire        tlm_tlast,
-    output wire        tlm_tvalid,
-    input  wire        tlm_tready,
-
-    input  wire [11:0] apb_paddr,
-    input  wire        apb_psel,
-    input  wire        apb_penable,
-    input  wire        apb_pwrite,
-    input  wire [31:0] apb_pwdata,
-    input  wire [ 3:0] apb_pstrb,
-    input  wire [ 2:0] apb_pprot,
-    output wire [31:0] apb_prdata,
-    output wire        apb_pready,
-    output wire        apb_pslverr,
-
-    input  wire [ 3:0] axi_awid,
-    input  wire [17:0] axi_awaddr,
-    input  wire [ 7:0] axi_awlen,
-    input  wire [ 2:0] axi_awsize,
-    input  wire [ 1:0] axi_awburst,
-    input  wire        axi_awvalid,
-    output wire        axi_awready,
-    input  wire [63:0] axi_wdata,
-    input  wire [ 7:0] axi_wstrb,
-    input  wire        axi_wlast,
-    input  wire        axi_wvalid,
-    output wire        axi_wready,
-    output wire [ 3:0] axi_bid,
-    output wire [ 1:0] axi_bresp,
-    output wire        axi_bvalid,
-    input  wire        axi_bready,
-    input  wire [ 3:0] axi_arid,
-    input  wire [17:0] axi_araddr,
-    input  wire [ 7:0] axi_arlen,
-    input  wire [ 2:0] axi_arsize,
-    input  wire [ 1:0] axi_arburst,
-    input  wire        axi_arvalid,
-    output wire        axi_arready,
-    output wire [ 3:0] axi_rid,
-    output wire [63:0] axi_rdata,
-    output wire [ 1:0] axi_rresp,
-    output wire        axi_rlast,
-    output wire        axi_rvalid,
-    input  wire        axi_rready,
-
-    output wire irq_error,
-    output wire irq_event,
-
-    // Core side
-    output wire [16*NUM_CHANNELS-1:0] core_pix_tdata,
-    output wire [ 2*NUM_CHANNELS-1:0] core_pix_tuser,
-    output wire [   NUM_CHANNELS-1:0] core_pix_tlast,
-    output wire [   NUM_CHANNELS-1:0] core_pix_tvalid,
-    input  wire [   NUM_CHANNELS-1:0] core_pix_tready,
-
-    input  wire [31:0] core_tlm_tdata,
-    input  wire        core_tlm_tlast,
-    input  wire        core_tlm_tvalid,
-    output wire        core_tlm_tready,
-
-    output wire [11:0] core_apb_paddr,
-    output wire        core_apb_psel,
-    output wire        core_apb_penable,
-    output wire        core_apb_pwrite,
-    output wire [31:0] core_apb_pwdata,
-    output wire [ 3:0] core_apb_pstrb,
-    output wire [ 2:0] core_apb_pprot,
-    input  wire [31:0] core_apb_prdata,
-    input  wire        core_apb_pready,
-    input  wire        core_apb_pslverr,
-
-    output wire [ 3:0] core_axi_awid,
-    output wire [17:0] core_axi_awaddr,
-    output wire [ 7:0] core_axi_awlen,
-    output wire [ 2:0] core_axi_awsize,
-    output wire [ 1:0] core_axi_awburst,
-    output wire        core_axi_awvalid,
-    input  wire        core_axi_awready,
-    output wire [63:0] core_axi_wdata,
-    output wire [ 7:0] core_axi_wstrb,
-    output wire        core_axi_wlast,
-    output wire        core_axi_wvalid,
-    input  wire        core_axi_wready,
-    input  wire [ 3:0] core_axi_bid,
-    input  wire [ 1:0] core_axi_bresp,
-    input  wire        core_axi_bvalid,
-    output wire        core_axi_bready,
-    output wire [ 3:0] core_axi_arid,
-    output wire [17:0] core_axi_araddr,
-    output wire [ 7:0] core_axi_arlen,
-    output wire [ 2:0] core_axi_arsize,
-    output wire [ 1:0] core_axi_arburst,
-    output wire        core_axi_arvalid,
-    input  wire        core_axi_arready,
-    input  wire [ 3:0] core_axi_rid,
-    input  wire [63:0] core_axi_rdata,
-    input  wire [ 1:0] core_axi_rresp,
-    input  wire        core_axi_rlast,
-    input  wire        core_axi_rvalid,
-    output wire        core_axi_rready,
-
-    input wire core_irq_error,
-    input wire core_irq_event
+    clk,
+    rst_n,
+    wrck,
+    wrstn,
+    wsi,
+    wso,
+    selectwir,
+    capturewr,
+    shiftwr,
+    updatewr,
+    pix_tdata,
+    pix_tuser,
+    pix_tlast,
+    pix_tvalid,
+    pix_tready,
+    tlm_tdata,
+    tlm_tlast,
+    tlm_tvalid,
+    tlm_tready,
+    apb_paddr,
+    apb_psel,
+    apb_penable,
+    apb_pwrite,
+    apb_pwdata,
+    apb_pstrb,
+    apb_pprot,
+    apb_prdata,
+    apb_pready,
+    apb_pslverr,
+    axi_awid,
+    axi_awaddr,
+    axi_awlen,
+    axi_awsize,
+    axi_awburst,
+    axi_awvalid,
+    axi_awready,
+    axi_wdata,
+    axi_wstrb,
+    axi_wlast,
+    axi_wvalid,
+    axi_wready,
+    axi_bid,
+    axi_bresp,
+    axi_bvalid,
+    axi_bready,
+    axi_arid,
+    axi_araddr,
+    axi_arlen,
+    axi_arsize,
+    axi_arburst,
+    axi_arvalid,
+    axi_arready,
+    axi_rid,
+    axi_rdata,
+    axi_rresp,
+    axi_rlast,
+    axi_rvalid,
+    axi_rready,
+    irq_error,
+    irq_event,
+    core_pix_tdata,
+    core_pix_tuser,
+    core_pix_tlast,
+    core_pix_tvalid,
+    core_pix_tready,
+    core_tlm_tdata,
+    core_tlm_tlast,
+    core_tlm_tvalid,
+    core_tlm_tready,
+    core_apb_paddr,
+    core_apb_psel,
+    core_apb_penable,
+    core_apb_pwrite,
+    core_apb_pwdata,
+    core_apb_pstrb,
+    core_apb_pprot,
+    core_apb_prdata,
+    core_apb_pready,
+    core_apb_pslverr,
+    core_axi_awid,
+    core_axi_awaddr,
+    core_axi_awlen,
+    core_axi_awsize,
+    core_axi_awburst,
+    core_axi_awvalid,
+    core_axi_awready,
+    core_axi_wdata,
+    core_axi_wstrb,
+    core_axi_wlast,
+    core_axi_wvalid,
+    core_axi_wready,
+    core_axi_bid,
+    core_axi_bresp,
+    core_axi_bvalid,
+    core_axi_bready,
+    core_axi_arid,
+    core_axi_araddr,
+    core_axi_arlen,
+    core_axi_arsize,
+    core_axi_arburst,
+    core_axi_arvalid,
+    core_axi_arready,
+    core_axi_rid,
+    core_axi_rdata,
+    core_axi_rresp,
+    core_axi_rlast,
+    core_axi_rvalid,
+    core_axi_rready,
+    core_irq_error,
+    core_irq_event
 );
+
+  `include "mlg_params.vh"
+  `include "mlg_regs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // Wrapper serial port
+  input wire wrck;
+  input wire wrstn;
+  input wire wsi;
+  output wire wso;
+  input wire selectwir;
+  input wire capturewr;
+  input wire shiftwr;
+  input wire updatewr;
+
+  // Pins
+  input wire [NUM_CHANNELS*PIX_BUS_W-1:0] pix_tdata;
+  input wire [NUM_CHANNELS*PIX_USER_W-1:0] pix_tuser;
+  input wire [NUM_CHANNELS-1:0] pix_tlast;
+  input wire [NUM_CHANNELS-1:0] pix_tvalid;
+  output wire [NUM_CHANNELS-1:0] pix_tready;
+
+  output wire [TLM_DATA_W-1:0] tlm_tdata;
+  output wire tlm_tlast;
+  output wire tlm_tvalid;
+  input wire tlm_tready;
+
+  input wire [REG_ADDR_W-1:0] apb_paddr;
+  input wire apb_psel;
+  input wire apb_penable;
+  input wire apb_pwrite;
+  input wire [REG_DATA_W-1:0] apb_pwdata;
+  input wire [APB_STRB_W-1:0] apb_pstrb;
+  input wire [APB_PROT_W-1:0] apb_pprot;
+  output wire [REG_DATA_W-1:0] apb_prdata;
+  output wire apb_pready;
+  output wire apb_pslverr;
+
+  input wire [AXI_ID_W-1:0] axi_awid;
+  input wire [AXI_ADDR_W-1:0] axi_awaddr;
+  input wire [AXI_LEN_W-1:0] axi_awlen;
+  input wire [AXI_SIZE_W-1:0] axi_awsize;
+  input wire [AXI_BURST_W-1:0] axi_awburst;
+  input wire axi_awvalid;
+  output wire axi_awready;
+  input wire [AXI_DATA_W-1:0] axi_wdata;
+  input wire [AXI_STRB_W-1:0] axi_wstrb;
+  input wire axi_wlast;
+  input wire axi_wvalid;
+  output wire axi_wready;
+  output wire [AXI_ID_W-1:0] axi_bid;
+  output wire [AXI_RESP_W-1:0] axi_bresp;
+  output wire axi_bvalid;
+  input wire axi_bready;
+  input wire [AXI_ID_W-1:0] axi_arid;
+  input wire [AXI_ADDR_W-1:0] axi_araddr;
+  input wire [AXI_LEN_W-1:0] axi_arlen;
+  input wire [AXI_SIZE_W-1:0] axi_arsize;
+  input wire [AXI_BURST_W-1:0] axi_arburst;
+  input wire axi_arvalid;
+  output wire axi_arready;
+  output wire [AXI_ID_W-1:0] axi_rid;
+  output wire [AXI_DATA_W-1:0] axi_rdata;
+  output wire [AXI_RESP_W-1:0] axi_rresp;
+  output wire axi_rlast;
+  output wire axi_rvalid;
+  input wire axi_rready;
+
+  output wire irq_error;
+  output wire irq_event;
+
+  // Core side
+  output wire [NUM_CHANNELS*PIX_BUS_W-1:0] core_pix_tdata;
+  output wire [NUM_CHANNELS*PIX_USER_W-1:0] core_pix_tuser;
+  output wire [NUM_CHANNELS-1:0] core_pix_tlast;
+  output wire [NUM_CHANNELS-1:0] core_pix_tvalid;
+  input wire [NUM_CHANNELS-1:0] core_pix_tready;
+
+  input wire [TLM_DATA_W-1:0] core_tlm_tdata;
+  input wire core_tlm_tlast;
+  input wire core_tlm_tvalid;
+  output wire core_tlm_tready;
+
+  output wire [REG_ADDR_W-1:0] core_apb_paddr;
+  output wire core_apb_psel;
+  output wire core_apb_penable;
+  output wire core_apb_pwrite;
+  output wire [REG_DATA_W-1:0] core_apb_pwdata;
+  output wire [APB_STRB_W-1:0] core_apb_pstrb;
+  output wire [APB_PROT_W-1:0] core_apb_pprot;
+  input wire [REG_DATA_W-1:0] core_apb_prdata;
+  input wire core_apb_pready;
+  input wire core_apb_pslverr;
+
+  output wire [AXI_ID_W-1:0] core_axi_awid;
+  output wire [AXI_ADDR_W-1:0] core_axi_awaddr;
+  output wire [AXI_LEN_W-1:0] core_axi_awlen;
+  output wire [AXI_SIZE_W-1:0] core_axi_awsize;
+  output wire [AXI_BURST_W-1:0] core_axi_awburst;
+  output wire core_axi_awvalid;
+  input wire core_axi_awready;
+  output wire [AXI_DATA_W-1:0] core_axi_wdata;
+  output wire [AXI_STRB_W-1:0] core_axi_wstrb;
+  output wire core_axi_wlast;
+  output wire core_axi_wvalid;
+  input wire core_axi_wready;
+  input wire [AXI_ID_W-1:0] core_axi_bid;
+  input wire [AXI_RESP_W-1:0] core_axi_bresp;
+  input wire core_axi_bvalid;
+  output wire core_axi_bready;
+  output wire [AXI_ID_W-1:0] core_axi_arid;
+  output wire [AXI_ADDR_W-1:0] core_axi_araddr;
+  output wire [AXI_LEN_W-1:0] core_axi_arlen;
+  output wire [AXI_SIZE_W-1:0] core_axi_arsize;
+  output wire [AXI_BURST_W-1:0] core_axi_arburst;
+  output wire core_axi_arvalid;
+  input wire core_axi_arready;
+  input wire [AXI_ID_W-1:0] core_axi_rid;
+  input wire [AXI_DATA_W-1:0] core_axi_rdata;
+  input wire [AXI_RESP_W-1:0] core_axi_rresp;
+  input wire core_axi_rlast;
+  input wire core_axi_rvalid;
+  output wire core_axi_rready;
+
+  input wire core_irq_error;
+  input wire core_irq_event;
 
   localparam NC = NUM_CHANNELS;
 
-  // Boundary cells per port group
-  localparam PIX_IN_W = 20 * NC;
+  // Boundary cells per port group. The constants count the single-bit
+  // valid, ready, last, select and enable signals of each group.
+  localparam AXI_ADDRESS_IN_W = AXI_ID_W + AXI_ADDR_W + AXI_LEN_W + AXI_SIZE_W + AXI_BURST_W + 1;
+  localparam PIX_IN_W = NC * (PIX_BUS_W + PIX_USER_W + 2);
   localparam TLM_IN_W = 1;
-  localparam APB_IN_W = 54;
-  localparam AXI_IN_W = 148;
+  localparam APB_IN_W = REG_ADDR_W + REG_DATA_W + APB_STRB_W + APB_PROT_W + 3;
+  localparam AXI_IN_W = 2 * AXI_ADDRESS_IN_W + AXI_DATA_W + AXI_STRB_W + 4;
   localparam PIX_OUT_W = NC;
-  localparam TLM_OUT_W = 34;
-  localparam APB_OUT_W = 34;
-  localparam AXI_OUT_W = 82;
+  localparam TLM_OUT_W = TLM_DATA_W + 2;
+  localparam APB_OUT_W = REG_DATA_W + 2;
+  localparam AXI_OUT_W = 2 * AXI_ID_W + 2 * AXI_RESP_W + AXI_DATA_W + 6;
   localparam IRQ_OUT_W = 2;
   localparam WBR_IN_W = PIX_IN_W + TLM_IN_W + APB_IN_W + AXI_IN_W;
   localparam WBR_OUT_W = PIX_OUT_W + TLM_OUT_W + APB_OUT_W + AXI_OUT_W + IRQ_OUT_W;

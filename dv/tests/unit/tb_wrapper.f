@@ -1,3 +1,4 @@
++incdir+rtl/include
 rtl/mlg_sync.v
 rtl/mlg_reset_sync.v
 rtl/mlg_wbr_cell.v
