@@ -1,0 +1,58 @@
+# Checks of the synthesized netlist, outside CI. Both take the netlist that
+# make synth wrote for SYNTH_TOP and SYNTH_BUILD, and fail if it is missing
+# or older than the RTL.
+#
+# make netlist-tmr: every triplicated register of the RTL keeps three
+#   flip-flops per bit in the netlist.
+# make netlist-sim: the netlist, started from X, leaves reset with its control
+#   outputs known, matches the reference model's register reads, packets and
+#   AXI window data on every channel, and outvotes and counts an upset TMR
+#   copy.
+
+NETLIST_DIR := $(BUILD_DIR)/netlist
+NETLIST_FILE = $(SYNTH_DIR)/$(SYNTH_NAME).v
+NETLIST_START = $(SYNTH_DIR)/$(SYNTH_NAME).start
+NETLIST_OUT = $(NETLIST_DIR)/$(SYNTH_NAME)
+NETLIST_BUILD_FILE = rtl/build_$(SYNTH_BUILD).f
+NETLIST_CHANNELS = $(shell sed -n 's/^-GNUM_CHANNELS=//p' $(NETLIST_BUILD_FILE))
+NETLIST_BANK_DEPTH = $(shell sed -n 's/^-GBANK_DEPTH=//p' $(NETLIST_BUILD_FILE))
+NETLIST_DEFINES = MLG_CHANNELS=$(NETLIST_CHANNELS) $(if $(filter mlg_top,$(SYNTH_TOP)),MLG_NETLIST_WRAPPED)
+NETLIST_EXPECT := $(NETLIST_DIR)/expect
+
+.PHONY: netlist-tmr netlist-sim netlist-fresh
+
+# The netlist must exist, and no RTL source may have changed since its
+# synthesis started.
+netlist-fresh:
+	@[ -f $(NETLIST_FILE) ] && [ -f $(NETLIST_START) ] \
+	  || { echo "FAIL $(SYNTH_NAME): no netlist $(NETLIST_FILE), run make synth first"; exit 1; }
+	@newer=$$(find rtl \( -name '*.v' -o -name '*.vh' -o -name '*.f' \) -newer $(NETLIST_START) | head -3); \
+	[ -z "$$newer" ] || { echo "FAIL $(SYNTH_NAME): the netlist is older than $$newer, run make synth again"; exit 1; }
+
+netlist-tmr: netlist-fresh
+	@mkdir -p $(NETLIST_OUT)
+	@$(call ELAB_LIST_CMD,$(NETLIST_BUILD_FILE),dv/netlist/tmr_list.sv,$(SYNTH_TOP)) > $(NETLIST_OUT)/tmr_rtl.log 2>&1 \
+	  || { tail -5 $(NETLIST_OUT)/tmr_rtl.log; echo "FAIL netlist-tmr: the RTL did not elaborate"; exit 1; }
+	@$(PYTHON) dv/netlist/tmr_check.py --netlist $(NETLIST_FILE) --top $(SYNTH_TOP) \
+	  --rtl-list $(NETLIST_OUT)/tmr_rtl.log --report $(NETLIST_OUT)/tmr.rpt
+
+$(NETLIST_EXPECT): $(MODEL_SOURCES) $(MODEL_HEADERS) dv/netlist/expect.cpp
+	@mkdir -p $(@D)
+	$(HARNESS_CXX) -std=c++17 -O2 -Wall -Wextra -Idv/model -o $@ $(MODEL_SOURCES) dv/netlist/expect.cpp
+
+netlist-sim: netlist-fresh $(NETLIST_EXPECT)
+	@case "$(SYNTH_TOP)" in mlg_top|mlg_core) ;; *) echo "FAIL netlist-sim: no testbench for $(SYNTH_TOP)"; exit 1;; esac
+	@mkdir -p $(NETLIST_OUT)
+	@$(NETLIST_EXPECT) --channels $(NETLIST_CHANNELS) --bank-depth $(NETLIST_BANK_DEPTH) --out $(NETLIST_OUT)
+	@log=$(NETLIST_OUT)/sim.log; \
+	echo "netlist simulation of $(SYNTH_NAME), log in $$log"; \
+	timeout $(TEST_TIMEOUT) $(call NETLIST_SIM_CMD,$(NETLIST_FILE),dv/netlist/tb_netlist.sv,$(NETLIST_DEFINES), \
+	  +script=$(NETLIST_OUT)/script.hex +pixels=$(NETLIST_OUT)/pixels.hex +packets=$(NETLIST_OUT)/packets.hex) \
+	  > $$log 2>&1; \
+	status=$$?; \
+	grep -m 10 -E "^(ERROR|tb_netlist)" $$log; \
+	if [ $$status -eq 0 ] && grep -qxF "PASS tb_netlist" $$log; then \
+	  echo "PASS netlist-sim $(SYNTH_NAME)"; \
+	else \
+	  echo "FAIL netlist-sim $(SYNTH_NAME): exit status $$status"; exit 1; \
+	fi
