@@ -166,6 +166,12 @@ class Model {
   // corrected counts go to scrub_corrected_, which tests check with bounds.
   void scrub_pass();
   void set_degraded_uncertain(int ch, bool uncertain);
+  // An upset that met an insert RMW of channel ch on word addr. The model
+  // applied the insert when it scored the tile, so the test says where the
+  // upset fell against the RMW's read and write-back; prior is the word's
+  // data before the insert.
+  enum class RmwPoint { BeforeRead, BeforeWrite, AfterWrite };
+  void insert_upset(int ch, int addr, uint64_t prior, const std::vector<int>& bits, RmwPoint point);
   // A TMR vote corrected one disagreeing copy
   void tmr_fix();
 

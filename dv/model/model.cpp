@@ -457,8 +457,9 @@ void Model::process_marker(int ch, uint64_t edge, bool aborted, bool watchdog) {
   inc(c.records);
   if (aborted) inc(c.aborted);
 
+  // an aborted frame can end early, so only complete frames serve the hold-off
   ++c.frames_since_swap;
-  if (c.holdoff > 0) --c.holdoff;
+  if (c.holdoff > 0 && !aborted) --c.holdoff;
   c.boundary_pending = true;
   c.rec = Record{};
   c.trig_count = 0;
@@ -582,6 +583,34 @@ void Model::scrub_pass() {
         chan_[ch].degraded = true;
         irq_evt_status_ |= 1u << (4 + ch);
       }
+    }
+  }
+}
+
+void Model::insert_upset(int ch, int addr, uint64_t prior, const std::vector<int>& bits, RmwPoint point) {
+  Channel& c = chan_[ch];
+  flips_ += bits.size();
+  const bool merged = mem_.data(addr) != prior;
+  switch (point) {
+    case RmwPoint::AfterWrite:
+      for (int b : bits) mem_.flip(addr, b);
+      return;
+    case RmwPoint::BeforeWrite:
+      // the write-back carries the merge of what the read saw
+      if (!merged)
+        for (int b : bits) mem_.flip(addr, b);
+      return;
+    case RmwPoint::BeforeRead: {
+      Memory probe(1);
+      probe.write(0, prior);
+      for (int b : bits) probe.flip(0, b);
+      const Ecc status = probe.read(0).status;
+      count_ecc(status, &c.insert_corr, &c.insert_unc);
+      if (status == Ecc::Uncorrectable) {
+        mem_.write(addr, prior);
+        for (int b : bits) mem_.flip(addr, b);
+      }
+      return;
     }
   }
 }
@@ -789,6 +818,8 @@ void Model::write_channel(uint64_t edge, int ch, uint32_t offset, uint32_t data,
         c.trig_count = 0;
         c.boundary_pending = true;
         c.busy_after_disable = Tri::Either;
+        // the clear lands before any enable, so the hold-off ends here
+        c.holdoff = 0;
       }
       if (!c.enable && new_enable) {
         c.state = Ingest::Idle;
