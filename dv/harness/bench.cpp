@@ -1,5 +1,6 @@
 #include "bench.h"
 
+#include <algorithm>
 #include <cstdio>
 #include <cstdlib>
 #include <sstream>
@@ -31,14 +32,22 @@ std::string hex(uint64_t v) {
 
 Bench::Bench(VerilatedContext* context, uint64_t seed, uint64_t max_cycles)
     : context_(context),
-      top_(new Vmlg_core(context, "mlg_core")),
+      top_(new Vmlg_top(context, "mlg_top")),
       sram_(make_sram_access(top_.get())),
       model_(mlg::Build{kChannels, kBankDepth}),
       rng_(seed),
-      max_cycles_(max_cycles) {
-  Vmlg_core& t = *top_;
+      max_cycles_(max_cycles),
+      wrapper_(new WrapperPort(kChannels)) {
+  Vmlg_top& t = *top_;
   t.clk = 0;
   t.rst_n = 1;
+  t.wrck = 0;
+  t.wrstn = 1;
+  t.wsi = 0;
+  t.selectwir = 0;
+  t.capturewr = 0;
+  t.shiftwr = 0;
+  t.updatewr = 0;
   t.pix_tdata = 0;
   t.pix_tuser = 0;
   t.pix_tlast = 0;
@@ -69,12 +78,21 @@ Bench::Bench(VerilatedContext* context, uint64_t seed, uint64_t max_cycles)
   t.axi_arburst = 0;
   t.axi_arvalid = 0;
   t.axi_rready = 0;
-  // Power-on reset: the reset pin falls before the first clock edge, so the
-  // asynchronous resets act on the random start state at once.
+  // Power-on reset: both reset pins fall before the first clock edge, so the
+  // asynchronous resets act on the random start state at once. wrstn rises
+  // after a few cycles of wrck.
   t.rst_n = 1;
   t.eval();
   t.rst_n = 0;
+  t.wrstn = 0;
   t.eval();
+  wrapper_->reset();
+  wrstn_release_pending_ = true;
+  wrapper_->on_instruction = [this](mlg::WrapperInstruction instruction) {
+    wrapper_previous_ = wrapper_instruction_;
+    wrapper_instruction_ = instruction;
+    wrapper_change_cycle_ = cycle_;
+  };
 }
 
 Bench::~Bench() { top_->final(); }
@@ -96,15 +114,100 @@ void Bench::note(const std::string& text) { std::printf("[%llu] %s\n", static_ca
 // ---------------------------------------------------------------------------
 // Clock
 
-void Bench::tick() {
-  if (cycle_ >= max_cycles_) fail("cycle watchdog expired");
+void Bench::advance(uint64_t until) {
+  while (wrck_event_at_ < until) {
+    context_->timeInc(wrck_event_at_ - time_);
+    time_ = wrck_event_at_;
+    wrck_event();
+  }
+  context_->timeInc(until - time_);
+  time_ = until;
+}
+
+void Bench::wrck_event() {
+  Vmlg_top& t = *top_;
+  WrapperPort& port = *wrapper_;
+  switch (wrck_phase_) {
+    case 0: {
+      if (wrstn_release_pending_ && wrck_seen_in_reset_ >= 2) {
+        t.wrstn = 1;
+        wrstn_ = true;
+        wrstn_release_pending_ = false;
+      }
+      const WrapperControls c = wrstn_ ? port.drive() : WrapperControls();
+      t.wsi = c.wsi;
+      t.selectwir = c.select;
+      t.capturewr = c.capture;
+      t.shiftwr = c.shift;
+      t.updatewr = c.update;
+      t.eval();
+      if (c.pulse && clock_running_) fail("wrapper step asks for a clk pulse while the clock runs");
+      if (c.pulse) clock_pulse();
+      wrck_event_at_ += kWrckHalfPeriod / 2;
+      wrck_phase_ = 1;
+      break;
+    }
+    case 1:
+      if (wrstn_) port.before_rise(t.wso);
+      t.wrck = 1;
+      t.eval();
+      if (!wrstn_) ++wrck_seen_in_reset_;
+      wrck_event_at_ += kWrckHalfPeriod;
+      wrck_phase_ = 2;
+      break;
+    default:
+      t.wrck = 0;
+      t.eval();
+      if (wrstn_) port.after_fall();
+      if (!port.errors().empty()) fail("wrapper: " + port.errors().front());
+      wrck_event_at_ += kWrckHalfPeriod / 2;
+      wrck_phase_ = 0;
+      break;
+  }
+}
+
+// One pulse of the stopped core clock, inside the low phase of wrck
+void Bench::clock_pulse() {
+  Vmlg_top& t = *top_;
+  context_->timeInc(kWrckHalfPeriod / 8);
+  t.clk = 1;
+  t.eval();
+  context_->timeInc(kWrckHalfPeriod / 8);
+  t.clk = 0;
+  t.eval();
+  time_ += kWrckHalfPeriod / 4;
+  ++pulses_;
+}
+
+void Bench::stop_clock() {
+  advance(clk_rise_at_ - kClkHalfPeriod);
   top_->clk = 0;
   top_->eval();
-  context_->timeInc(5);
+  clock_running_ = false;
+}
+
+void Bench::start_clock() {
+  clock_running_ = true;
+  clk_rise_at_ = time_ + 2 * kClkHalfPeriod;
+}
+
+void Bench::tick() {
+  if (cycle_ >= max_cycles_) fail("cycle watchdog expired");
+  if (!clock_running_) fail("tick while the core clock is stopped");
+  advance(clk_rise_at_ - kClkHalfPeriod);
+  top_->clk = 0;
+  top_->eval();
+  advance(clk_rise_at_);
+  clk_rise_at_ += 2 * kClkHalfPeriod;
+  if (pins_owned_) {
+    top_->clk = 1;
+    top_->eval();
+    ++cycle_;
+    return;
+  }
   sample();
   top_->clk = 1;
   top_->eval();
-  context_->timeInc(5);
   ++cycle_;
   after_edge();
   if (!model_.errors().empty()) fail("model: " + model_.errors().front());
@@ -130,17 +233,25 @@ void Bench::wait_until(const std::function<bool()>& done, uint64_t timeout, cons
 // Sampling before the edge
 
 void Bench::check_reset_outputs() {
-  const Vmlg_core& t = *top_;
+  const Vmlg_top& t = *top_;
   if (get(t.pix_tready) || t.tlm_tvalid || t.apb_pready || t.axi_awready || t.axi_wready || t.axi_bvalid ||
       t.axi_arready || t.axi_rvalid || t.irq_error || t.irq_event)
     fail("a ready, valid or interrupt output is high while the core is in reset");
 }
 
 void Bench::sample() {
-  Vmlg_core& t = *top_;
+  Vmlg_top& t = *top_;
   const bool out_of_reset = reset_released_ && cycle_ >= release_edge_ + kResetGrace;
   // an asynchronous reset needs an edge to reach state that random init left unknown
   if (!reset_released_ && top_->rst_n == 0 && cycle_ >= reset_asserted_ + 2) check_reset_outputs();
+  // W_SAFE: every handshake output and both interrupts low at the pins
+  const bool safe = safe_possible();
+  if (safe_certain()) {
+    if (get(t.pix_tready) || t.tlm_tvalid || t.axi_awready || t.axi_wready || t.axi_bvalid || t.axi_arready ||
+        t.axi_rvalid || t.irq_error || t.irq_event)
+      fail("a valid, ready or interrupt output is high at the pins under W_SAFE");
+  }
+  if (safe && apb_phase_ != ApbPhase::Idle) apb_held_ = true;
 
   // pixel handshakes
   const uint64_t ready = get(t.pix_tready);
@@ -148,7 +259,7 @@ void Bench::sample() {
     const bool r = (ready >> c) & 1;
     pix_fire_[c] = reset_released_ && lanes_[c].valid && r;
     if (pix_fire_[c]) pix_fired_[c] = lanes_[c].current;
-    if (out_of_reset && !r) {
+    if (out_of_reset && !r && !safe) {
       ++stalls_;
       fail("pix_tready[" + std::to_string(c) + "] low out of reset");
     }
@@ -161,22 +272,27 @@ void Bench::sample() {
       apb_fire_ = true;
       apb_slverr_ = t.apb_pslverr;
       apb_rdata_ = t.apb_prdata;
-    } else if (apb_wait_ == 0 && reset_released_) {
+    } else if (apb_wait_ == 0 && reset_released_ && !apb_held_) {
       if (apb_strict_ || cycle_ >= release_edge_ + kResetGrace) apb_late_ = true;
     }
     ++apb_wait_;
   }
 
   // downlink
+  // W_SAFE takes tvalid away at the pins, and the word the core still holds
+  // must come back unchanged when it ends
   const bool tvalid = t.tlm_tvalid;
-  if (tlm_prev_stall_ && (!tvalid || t.tlm_tdata != tlm_prev_data_ || t.tlm_tlast != tlm_prev_last_))
+  const bool tlm_gap = tlm_prev_stall_ && !tvalid && safe;
+  if (tlm_prev_stall_ && !tlm_gap && (!tvalid || t.tlm_tdata != tlm_prev_data_ || t.tlm_tlast != tlm_prev_last_))
     fail("downlink changed tvalid, tdata or tlast while stalled");
   tlm_fire_ = tvalid && tlm_ready_ && reset_released_;
   tlm_word_ = t.tlm_tdata;
   tlm_last_ = t.tlm_tlast;
-  tlm_prev_stall_ = tvalid && !tlm_ready_ && reset_released_;
-  tlm_prev_data_ = t.tlm_tdata;
-  tlm_prev_last_ = t.tlm_tlast;
+  if (!tlm_gap) {
+    tlm_prev_stall_ = tvalid && !tlm_ready_ && reset_released_;
+    tlm_prev_data_ = t.tlm_tdata;
+    tlm_prev_last_ = t.tlm_tlast;
+  }
   if (tvalid) tlm_last_valid_ = cycle_;
 
   // AXI
@@ -185,25 +301,31 @@ void Bench::sample() {
     fail("AXI AWREADY or ARREADY high before the initial clear can have finished");
   if (write_in_progress_ && !aw_active_ && t.axi_awready) fail("AWREADY high while a write burst is in progress");
   if (read_in_progress_ && !ar_active_ && t.axi_arready) fail("ARREADY high while a read burst is in progress");
-  if (b_prev_stall_ && (!t.axi_bvalid || t.axi_bid != b_id_ || t.axi_bresp != b_resp_))
+  const bool b_gap = b_prev_stall_ && !t.axi_bvalid && safe;
+  const bool r_gap = r_prev_stall_ && !t.axi_rvalid && safe;
+  if (b_prev_stall_ && !b_gap && (!t.axi_bvalid || t.axi_bid != b_id_ || t.axi_bresp != b_resp_))
     fail("BVALID, BID or BRESP changed while stalled");
-  if (r_prev_stall_ && (!t.axi_rvalid || get(t.axi_rdata) != r_prev_data_ || t.axi_rid != r_id_ ||
-                        t.axi_rresp != r_resp_ || t.axi_rlast != r_last_))
+  if (r_prev_stall_ && !r_gap && (!t.axi_rvalid || get(t.axi_rdata) != r_prev_data_ || t.axi_rid != r_id_ ||
+                                  t.axi_rresp != r_resp_ || t.axi_rlast != r_last_))
     fail("R channel changed while stalled");
   aw_fire_ = t.axi_awvalid && t.axi_awready;
   w_fire_ = t.axi_wvalid && t.axi_wready;
   b_fire_ = t.axi_bvalid && t.axi_bready;
   ar_fire_ = t.axi_arvalid && t.axi_arready;
   r_fire_ = t.axi_rvalid && t.axi_rready;
-  b_id_ = t.axi_bid;
-  b_resp_ = t.axi_bresp;
-  r_id_ = t.axi_rid;
-  r_resp_ = t.axi_rresp;
-  r_data_ = get(t.axi_rdata);
-  r_last_ = t.axi_rlast;
-  r_prev_data_ = r_data_;
-  b_prev_stall_ = reset_released_ && t.axi_bvalid && !t.axi_bready;
-  r_prev_stall_ = reset_released_ && t.axi_rvalid && !t.axi_rready;
+  if (!b_gap) {
+    b_id_ = t.axi_bid;
+    b_resp_ = t.axi_bresp;
+    b_prev_stall_ = reset_released_ && t.axi_bvalid && !t.axi_bready;
+  }
+  if (!r_gap) {
+    r_id_ = t.axi_rid;
+    r_resp_ = t.axi_rresp;
+    r_data_ = get(t.axi_rdata);
+    r_last_ = t.axi_rlast;
+    r_prev_data_ = r_data_;
+    r_prev_stall_ = reset_released_ && t.axi_rvalid && !t.axi_rready;
+  }
   if (reset_released_ && t.axi_bvalid && !write_in_progress_) fail("BVALID without a write burst");
   if (reset_released_ && t.axi_rvalid && !read_in_progress_) fail("RVALID without a read burst");
 }
@@ -247,6 +369,7 @@ void Bench::after_edge() {
       p.last_edge = edge;
       if (p.bytes[11] < kChannels) ++packets_[p.bytes[11]];
       tlm_words_.clear();
+      if (on_packet) on_packet(p);
       model_.packet(p);
     } else if (tlm_words_.size() >= mlg::kPacketWords) {
       fail("downlink packet without tlast on word 26");
@@ -318,7 +441,7 @@ void Bench::after_edge() {
 }
 
 void Bench::drive_pixels() {
-  Vmlg_core& t = *top_;
+  Vmlg_top& t = *top_;
   uint64_t data = get(t.pix_tdata);
   uint64_t user = get(t.pix_tuser);
   uint64_t last = get(t.pix_tlast);
@@ -352,7 +475,7 @@ void Bench::drive_pixels() {
 }
 
 void Bench::drive_axi() {
-  Vmlg_core& t = *top_;
+  Vmlg_top& t = *top_;
   std::uniform_real_distribution<double> u(0.0, 1.0);
 
   // start bursts
@@ -446,6 +569,83 @@ void Bench::reset(int low_cycles) {
   if (!apb_strict_) run(kResetGrace);
 }
 
+// ---------------------------------------------------------------------------
+// Test wrapper
+
+void Bench::wrapper_wait(uint64_t timeout_wrck) {
+  const uint64_t start = wrapper_->wrck_cycles();
+  while (!wrapper_->idle() || wrck_phase_ != 0) {
+    if (wrapper_->wrck_cycles() > start + timeout_wrck) fail("wrapper operations did not finish");
+    if (clock_running_)
+      tick();
+    else
+      advance(wrck_event_at_ + 1);
+  }
+}
+
+void Bench::wrapper_load(mlg::WrapperInstruction instruction) {
+  wrapper_->ir_scan(mlg::wrapper_opcode(instruction));
+  wrapper_wait();
+  if (wrapper_instruction_ != instruction)
+    fail(std::string("WIR update to ") + mlg::wrapper_name(instruction) + " not seen");
+}
+
+void Bench::assert_wrapper_reset() {
+  top_->wrstn = 0;
+  top_->eval();
+  wrstn_ = false;
+  wrstn_release_pending_ = false;
+  wrck_seen_in_reset_ = 0;
+  wrapper_->reset();
+  if (wrapper_instruction_ != mlg::WrapperInstruction::Bypass) {
+    wrapper_previous_ = wrapper_instruction_;
+    wrapper_instruction_ = mlg::WrapperInstruction::Bypass;
+    wrapper_change_cycle_ = cycle_;
+  }
+}
+
+void Bench::release_wrapper_reset() {
+  wrstn_release_pending_ = true;
+  wrck_seen_in_reset_ = std::max<uint64_t>(wrck_seen_in_reset_, 1);
+}
+
+void Bench::pulse_wrapper_reset() {
+  auto step = [this] {
+    if (clock_running_)
+      tick();
+    else
+      advance(wrck_event_at_ + 1);
+  };
+  // just after a falling edge of wrck, so that wrstn rises again at the next
+  // drive point, before the rising edge
+  while (wrck_phase_ != 0) step();
+  assert_wrapper_reset();
+  wrstn_release_pending_ = true;
+  wrck_seen_in_reset_ = 2;
+  while (!wrstn_) step();
+}
+
+// The select change at the wrck edge is sampled at the next clk edge and
+// switches the forcing just after the one after it; edges too close to
+// resolve add one clk edge. Samples are taken before edge cycle_ + 1.
+bool Bench::safe_possible() const {
+  const uint64_t since = cycle_ - wrapper_change_cycle_;
+  if (wrapper_instruction_ == mlg::WrapperInstruction::Safe)
+    return wrapper_previous_ == mlg::WrapperInstruction::Safe || since >= kSelectSyncCycles;
+  return wrapper_previous_ == mlg::WrapperInstruction::Safe && since <= kSelectSyncCycles;
+}
+
+bool Bench::safe_certain() const {
+  const uint64_t since = cycle_ - wrapper_change_cycle_;
+  if (wrapper_instruction_ == mlg::WrapperInstruction::Safe)
+    return wrapper_previous_ == mlg::WrapperInstruction::Safe || since > kSelectSyncCycles;
+  return wrapper_previous_ == mlg::WrapperInstruction::Safe && since < kSelectSyncCycles;
+}
+
+bool Bench::functional_certain() const {
+  return mlg::wrapper_functional(wrapper_instruction_) && !safe_possible();
+}
+
 void Bench::wait_init_done(uint64_t timeout) {
   if (timeout == 0) timeout = 4ull * kBankDepth + 2000;
   const uint64_t start = cycle_;
@@ -464,6 +664,16 @@ void Bench::wait_init_done(uint64_t timeout) {
 // APB master
 
 void Bench::check_apb_late(uint32_t addr) {
+  // an access that waited for the end of W_SAFE completes at the second edge
+  // after the hold ends
+  if (apb_started_in_safe_ && wrapper_instruction_ != mlg::WrapperInstruction::Safe) {
+    const uint64_t first = wrapper_change_cycle_ + kSelectSyncCycles + 2;
+    if (apb_done_edge_ < first || apb_done_edge_ > first + 1)
+      fail("APB access to " + hex(addr) + " held by W_SAFE completed at edge " +
+           std::to_string(apb_done_edge_ - wrapper_change_cycle_) + " after the WIR update that ended W_SAFE, " +
+           "expected " + std::to_string(first - wrapper_change_cycle_) + " or " +
+           std::to_string(first + 1 - wrapper_change_cycle_));
+  }
   if (!apb_late_) return;
   apb_late_ = false;
   if (apb_done_edge_ == release_edge_ + kFirstAccessEdge) return;
@@ -472,8 +682,23 @@ void Bench::check_apb_late(uint32_t addr) {
        " edges before it completed)");
 }
 
+void Bench::wait_apb_done(const char* what) {
+  while (!apb_done_) {
+    if (apb_held_) {
+      // once the hold has ended, a fresh setup and access phase follow
+      if (!safe_possible() && cycle_ > wrapper_change_cycle_ + kSelectSyncCycles + 3)
+        fail(std::string(what) + ": an access held by W_SAFE did not complete after W_SAFE ended");
+    } else if (apb_wait_ > 64) {
+      fail(what);
+    }
+    tick();
+  }
+}
+
 bool Bench::apb_write(uint32_t addr, uint32_t data) {
-  Vmlg_core& t = *top_;
+  Vmlg_top& t = *top_;
+  apb_held_ = false;
+  apb_started_in_safe_ = safe_certain();
   t.apb_psel = 1;
   t.apb_penable = 0;
   t.apb_pwrite = 1;
@@ -487,10 +712,7 @@ bool Bench::apb_write(uint32_t addr, uint32_t data) {
   apb_phase_ = ApbPhase::Access;
   apb_done_ = false;
   apb_wait_ = 0;
-  while (!apb_done_) {
-    if (apb_wait_ > 64) fail("APB write never completed");
-    tick();
-  }
+  wait_apb_done("APB write never completed");
   t.apb_psel = 0;
   t.apb_penable = 0;
   t.apb_pwrite = 0;
@@ -501,7 +723,9 @@ bool Bench::apb_write(uint32_t addr, uint32_t data) {
 }
 
 uint32_t Bench::apb_peek(uint32_t addr) {
-  Vmlg_core& t = *top_;
+  Vmlg_top& t = *top_;
+  apb_held_ = false;
+  apb_started_in_safe_ = safe_certain();
   t.apb_psel = 1;
   t.apb_penable = 0;
   t.apb_pwrite = 0;
@@ -515,10 +739,7 @@ uint32_t Bench::apb_peek(uint32_t addr) {
   apb_phase_ = ApbPhase::Access;
   apb_done_ = false;
   apb_wait_ = 0;
-  while (!apb_done_) {
-    if (apb_wait_ > 64) fail("APB read never completed");
-    tick();
-  }
+  wait_apb_done("APB read never completed");
   t.apb_psel = 0;
   t.apb_penable = 0;
   check_apb_late(addr);
@@ -649,6 +870,10 @@ void Bench::drain(uint64_t timeout) {
 }
 
 void Bench::check_irqs() {
+  if (safe_possible()) {
+    if (safe_certain() && (top_->irq_error || top_->irq_event)) fail("an interrupt is high at the pins under W_SAFE");
+    return;
+  }
   if (top_->irq_error != model_.irq_error())
     fail("irq_error is " + std::to_string(top_->irq_error) + ", model " + std::to_string(model_.irq_error()));
   if (top_->irq_event != model_.irq_event())

@@ -1,4 +1,4 @@
-// Drivers and monitors around the Verilated mlg_core, tied to the model
+// Drivers and monitors around the Verilated mlg_top, tied to the model
 #pragma once
 
 #include <cstdint>
@@ -9,10 +9,11 @@
 #include <string>
 #include <vector>
 
-#include "Vmlg_core.h"
+#include "Vmlg_top.h"
 #include "mlg_model.h"
 #include "sram_access.h"
 #include "verilated.h"
+#include "wrapper_port.h"
 
 #ifndef HARNESS_CHANNELS
 #define HARNESS_CHANNELS 4
@@ -32,6 +33,13 @@ constexpr uint64_t kResetGrace = 8;
 // The reset release is synchronized, so an access pending at release
 // completes at the fourth edge after it and not before.
 constexpr uint64_t kFirstAccessEdge = 4;
+// Simulation time in 1/24 ns, so that clk (96 MHz) and wrck (25 MHz) both
+// have whole half periods
+constexpr uint64_t kClkHalfPeriod = 125;
+constexpr uint64_t kWrckHalfPeriod = 480;
+// The W_SAFE forcing switches just after the second clk edge that follows
+// the wrck edge of the WIR update, or one edge later
+constexpr uint64_t kSelectSyncCycles = 2;
 
 struct TestFailure {
   std::string reason;
@@ -143,8 +151,37 @@ class Bench {
   mlg::Model& model() { return model_; }
   std::mt19937_64& rng() { return rng_; }
   SramAccess& sram() { return *sram_; }
-  Vmlg_core& top() { return *top_; }
+  Vmlg_top& top() { return *top_; }
   std::function<void()> on_edge;
+  // Every complete downlink packet, before the model checks it
+  std::function<void(const mlg::ObservedPacket&)> on_packet;
+
+  // test wrapper
+  WrapperPort& wrapper() { return *wrapper_; }
+  // Run until the queued wrapper operations are done, on the running core
+  // clock or, while it is stopped, on wrck alone
+  void wrapper_wait(uint64_t timeout_wrck = 400000);
+  void wrapper_load(mlg::WrapperInstruction instruction);
+  void assert_wrapper_reset();
+  // wrstn rises in the low phase of wrck, after at least one rising edge
+  void release_wrapper_reset();
+  // wrstn low for a moment between two edges of wrck
+  void pulse_wrapper_reset();
+  bool wrapper_in_reset() const { return !wrstn_; }
+  mlg::WrapperInstruction wrapper_instruction() const { return wrapper_instruction_; }
+  // cycle() at the wrck edge of the last WIR update or wrstn fall
+  uint64_t wrapper_change_cycle() const { return wrapper_change_cycle_; }
+  // The forcing of W_SAFE can be on at the pins, or is certainly on
+  bool safe_possible() const;
+  bool safe_certain() const;
+  bool functional_certain() const;
+  // Under test instructions the test controller stops clk and gives one
+  // pulse per update; the port monitors and drivers pause meanwhile
+  void stop_clock();
+  void start_clock();
+  bool clock_running() const { return clock_running_; }
+  void set_pins_owned_by_wrapper(bool on) { pins_owned_ = on; }
+  uint64_t clock_pulses() const { return pulses_; }
 
  private:
   void drive_inputs();
@@ -155,9 +192,13 @@ class Bench {
   void drive_apb();
   void drive_axi();
   void check_apb_late(uint32_t addr);
+  void advance(uint64_t until);
+  void wrck_event();
+  void clock_pulse();
+  void wait_apb_done(const char* what);
 
   VerilatedContext* context_;
-  std::unique_ptr<Vmlg_core> top_;
+  std::unique_ptr<Vmlg_top> top_;
   std::unique_ptr<SramAccess> sram_;
   mlg::Model model_;
   std::mt19937_64 rng_;
@@ -169,6 +210,25 @@ class Bench {
   bool apb_strict_ = false;
   uint64_t init_seen_ = 0;
   bool apb_late_ = false;
+
+  // time and the test wrapper
+  uint64_t time_ = 0;
+  uint64_t clk_rise_at_ = kClkHalfPeriod;
+  bool clock_running_ = true;
+  uint64_t wrck_event_at_ = kWrckHalfPeriod / 2;
+  int wrck_phase_ = 0;  // next event: 0 drive, 1 rising edge, 2 falling edge
+  bool wrstn_ = false;
+  bool wrstn_release_pending_ = false;
+  uint64_t wrck_seen_in_reset_ = 0;
+  bool pins_owned_ = false;
+  uint64_t pulses_ = 0;
+  std::unique_ptr<WrapperPort> wrapper_;
+  mlg::WrapperInstruction wrapper_instruction_ = mlg::WrapperInstruction::Bypass;
+  mlg::WrapperInstruction wrapper_previous_ = mlg::WrapperInstruction::Bypass;
+  uint64_t wrapper_change_cycle_ = 0;
+  bool apb_held_ = false;
+  bool apb_started_in_safe_ = false;
+  uint64_t tlm_held_data_ = 0;
 
   // pixel drivers
   struct PixelLane {

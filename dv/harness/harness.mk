@@ -1,4 +1,4 @@
-# Top-level tests on the Verilated core (alone: make -f dv/harness/harness.mk harness-test)
+# Top-level tests on the Verilated core in its wrapper (alone: make -f dv/harness/harness.mk harness-test)
 
 HARNESS_OUT ?= build/harness
 MODEL_OUT ?= build/model
@@ -12,8 +12,12 @@ HARNESS_SEED ?= 1
 # fifteen times slower, past the per-test time limit
 HARNESS_VERILATE ?= verilator
 HARNESS_CXX ?= g++
+# Compile jobs of one harness build, 0 for every core
+HARNESS_BUILD_JOBS ?= $(or $(JOBS),0)
 PYTHON ?= python3
 
+# The core inside its test wrapper
+HARNESS_TOP ?= mlg_top
 HARNESS_BUILDS := default small
 HARNESS_PARAMS_default := -GNUM_CHANNELS=4 -GBANK_DEPTH=4096
 HARNESS_DEFS_default := -DHARNESS_CHANNELS=4 -DHARNESS_BANK_DEPTH=4096
@@ -23,11 +27,16 @@ HARNESS_DEFS_small := -DHARNESS_CHANNELS=1 -DHARNESS_BANK_DEPTH=1024
 HARNESS_TESTS := reset_values apb_first_cycle registers learn_watch four_channels bands_k frame_sizes malformed \
   dead_pixels watchdog backpressure token_bucket token_exact trigger axi_window axi_stress axi_insert_race \
   reset_midtraffic init_random init_garbage ecc_flips scrub_repair upsets tmr_upset disable_reenable aging \
-  throughput random_mix scrub_pass_time
-HARNESS_TESTS_default := $(HARNESS_TESTS) isolation
-HARNESS_TESTS_small := $(HARNESS_TESTS)
+  throughput random_mix scrub_pass_time wrapper_registers wrapper_extest wrapper_clamp wrapper_intest \
+  wrapper_safe wrapper_safe_apb wrapper_resets wrapper_reset_pulse wrapper_random_start
+# Limits and corner cases; some need four channels, the sequence wrap runs on the faster small build
+HARNESS_TESTS_LIMITS := rmw_upset swap_points telemetry_holdoff learn_tmr_upset
+HARNESS_TESTS_default := $(HARNESS_TESTS) isolation $(HARNESS_TESTS_LIMITS) isolation_rate isolation_differential \
+  handover aging_full_rate
+HARNESS_TESTS_small := $(HARNESS_TESTS) $(HARNESS_TESTS_LIMITS) sequence_wrap
 
-MODEL_SOURCES := dv/model/tile_features.cpp dv/model/filter_memory.cpp dv/model/model.cpp dv/model/telemetry.cpp
+MODEL_SOURCES := dv/model/tile_features.cpp dv/model/filter_memory.cpp dv/model/model.cpp dv/model/telemetry.cpp \
+  dv/model/wrapper_model.cpp
 MODEL_HEADERS := $(wildcard dv/model/*.h)
 HARNESS_SOURCES := $(wildcard dv/harness/*.cpp)
 HARNESS_HEADERS := $(wildcard dv/harness/*.h)
@@ -51,8 +60,8 @@ $(HARNESS_OUT)/$(1)/harness: $(MODEL_SOURCES) $(MODEL_HEADERS) $(HARNESS_SOURCES
     $(HARNESS_FILELIST) $(HARNESS_RTL) $(wildcard rtl/include/*.vh) $(HARNESS_ASSERTS)
 	@mkdir -p $(HARNESS_OUT)/$(1)
 	@echo "building the $(1) harness, log in $(HARNESS_OUT)/$(1)/build.log"
-	@$(HARNESS_VERILATE) --cc --exe --build -j 0 -O2 --assert -Wno-fatal --x-initial unique \
-	  --top-module mlg_core -f $(HARNESS_FILELIST) $(HARNESS_ASSERTS) $(HARNESS_PARAMS_$(1)) $(HARNESS_VFLAGS) \
+	@$(HARNESS_VERILATE) --cc --exe --build -j $(HARNESS_BUILD_JOBS) -O2 --assert -Wno-fatal --x-initial unique \
+	  --top-module $(HARNESS_TOP) -f $(HARNESS_FILELIST) $(HARNESS_ASSERTS) $(HARNESS_PARAMS_$(1)) $(HARNESS_VFLAGS) \
 	  --Mdir $(HARNESS_OUT)/$(1)/obj -o $(abspath $(HARNESS_OUT)/$(1)/harness) \
 	  -CFLAGS "-std=c++17 -O2 $(HARNESS_DEFS_$(1)) -I$(abspath dv/harness) -I$(abspath dv/model)" \
 	  $(abspath $(MODEL_SOURCES) $(HARNESS_SOURCES)) > $(HARNESS_OUT)/$(1)/build.log 2>&1 \

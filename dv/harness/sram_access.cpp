@@ -44,24 +44,30 @@ class VpiSram : public SramAccess {
   }
 
  private:
-  // The top scope's name depends on how the harness named its model, so the
-  // search starts from whatever top modules VPI reports.
+  // The top scope's name depends on how the harness named its model, and the
+  // core sits one level below the top inside the test wrapper, so the search
+  // tries every top module and each of its children.
   static vpiHandle find(int bank, const char* ram) {
     const std::string tail = ".u_memory.g_bank[" + std::to_string(bank) + "].u_bank." + ram + ".mem";
+    std::vector<std::string> heads;
     vpiHandle tops = vpi_iterate(vpiModule, nullptr);
     while (vpiHandle top = tops ? vpi_scan(tops) : nullptr) {
       // some simulators name the top scope twice in lookups
       const std::string full = vpi_get_str(vpiFullName, top);
-      for (const std::string& head : {full, full + "." + vpi_get_str(vpiName, top)}) {
-        std::string name = head + tail;
-        vpiHandle handle = vpi_handle_by_name(const_cast<PLI_BYTE8*>(name.c_str()), nullptr);
-        if (handle) {
-          vpi_release_handle(tops);
-          return handle;
-        }
+      for (const std::string& head : {full, full + "." + vpi_get_str(vpiName, top)}) heads.push_back(head);
+      vpiHandle children = vpi_iterate(vpiModule, top);
+      while (vpiHandle child = children ? vpi_scan(children) : nullptr) {
+        const std::string name = vpi_get_str(vpiName, child);
+        heads.push_back(full + "." + name);
+        heads.push_back(full + "." + vpi_get_str(vpiName, top) + "." + name);
       }
     }
-    throw std::runtime_error("SRAM model not found: <top>" + tail);
+    for (const std::string& head : heads) {
+      const std::string name = head + tail;
+      vpiHandle handle = vpi_handle_by_name(const_cast<PLI_BYTE8*>(name.c_str()), nullptr);
+      if (handle) return handle;
+    }
+    throw std::runtime_error("SRAM model not found: <top>[.<core>]" + tail);
   }
 
   static vpiHandle element(vpiHandle array, int row) {
@@ -104,4 +110,4 @@ class VpiSram : public SramAccess {
 
 }  // namespace
 
-std::unique_ptr<SramAccess> make_sram_access(Vmlg_core*) { return std::make_unique<VpiSram>(); }
+std::unique_ptr<SramAccess> make_sram_access(Vmlg_top*) { return std::make_unique<VpiSram>(); }

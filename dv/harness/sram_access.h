@@ -4,7 +4,7 @@
 #include <cstdint>
 #include <memory>
 
-class Vmlg_core;
+class Vmlg_top;
 
 struct Codeword {
   uint64_t data = 0;  // stored bits 63:0
@@ -21,4 +21,4 @@ class SramAccess {
 };
 
 // Defined in sram_access.cpp, which knows the hierarchy of the RAM models
-std::unique_ptr<SramAccess> make_sram_access(Vmlg_core* top);
+std::unique_ptr<SramAccess> make_sram_access(Vmlg_top* top);
