@@ -3,8 +3,8 @@
 // whether shadow inserts run in this frame; a taken swap waits for the old
 // frame's accesses to land, flips the active half and starts the clear of the
 // new shadow half. Hold-off is counted as a budget of P/256 tile slots that
-// every ended frame pays W*H/256 into, which gives max(1, ceil(P / (W*H)))
-// frames without a divider.
+// every frame ending without an abort pays W*H/256 into, which gives
+// max(1, ceil(P / (W*H))) complete frames without a divider.
 module mlg_learn_aging #(
     parameter NUM_CHANNELS = 4,
     parameter BANK_DEPTH   = 4096
@@ -111,6 +111,7 @@ module mlg_learn_aging #(
   wire lrn_take;
   wire lrn_defer;
   wire lrn_is_marker;
+  wire lrn_is_end;
   wire [BUDGET_W-1:0] lrn_budget_full;
   wire [BUDGET_W-1:0] lrn_budget_start;
   wire [PERIOD_W-1:0] lrn_since_start;
@@ -158,6 +159,7 @@ module mlg_learn_aging #(
   assign lrn_budget_start = lrn_take ? lrn_budget_full : lrn_budget;
   assign lrn_since_start = lrn_take ? {PERIOD_W{1'b0}} : lrn_since;
   assign lrn_is_marker = (lrn_accept_kind != KIND_TILE);
+  assign lrn_is_end = (lrn_accept_kind == KIND_END);
   assign lrn_budget_paid = ({{(PRODUCT_W - BUDGET_W) {1'b0}}, lrn_budget_start} > lrn_frame_tiles_r) ?
       lrn_budget_start - lrn_frame_tiles_r[BUDGET_W-1:0] : {BUDGET_W{1'b0}};
   assign lrn_since_inc = (lrn_since_start == PERIOD_MAX) ? PERIOD_MAX : lrn_since_start + 1'b1;
@@ -175,9 +177,11 @@ module mlg_learn_aging #(
       lrn_age_next[AGE_CLEAR_WAIT_BIT] = lrn_shadow_new & lrn_clearing;
     end
     if (lrn_accept) begin
+      // An aborted frame counts for PERIOD but pays nothing off the hold-off,
+      // because it can end long before W*H cycles have passed.
       if (lrn_is_marker) begin
         lrn_age_next[AGE_SINCE_LSB+:PERIOD_W]  = lrn_since_inc;
-        lrn_age_next[AGE_BUDGET_LSB+:BUDGET_W] = lrn_budget_paid;
+        lrn_age_next[AGE_BUDGET_LSB+:BUDGET_W] = lrn_is_end ? lrn_budget_paid : lrn_budget_start;
       end else begin
         lrn_age_next[AGE_SINCE_LSB+:PERIOD_W]  = lrn_since_start;
         lrn_age_next[AGE_BUDGET_LSB+:BUDGET_W] = lrn_budget_start;

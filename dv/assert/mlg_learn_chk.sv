@@ -9,12 +9,15 @@ module mlg_learn_chk #(
     input logic [             3:0] cfg_bands,
     input logic [             4:0] cfg_part_base,
     input logic [             2:0] cfg_part_size,
+    input logic [             6:0] cfg_width_tiles,
+    input logic [             6:0] cfg_height_tiles,
     input logic                    hsh_out_valid,
     input logic                    hsh_out_ready,
     input logic [             1:0] hsh_out_kind,
     input logic [            87:0] hsh_out_idx,
     input logic [           191:0] hsh_out_pos,
     input logic [            97:0] hsh_out_meta,
+    input logic [            53:0] hsh_out_cfg,
     input logic [             7:0] lrn_req_valid,
     input logic [             7:0] lrn_req_ready,
     input logic [             7:0] lrn_req_rmw,
@@ -28,6 +31,8 @@ module mlg_learn_chk #(
     input logic [             3:0] lrn_out_score,
     input logic [            89:0] lrn_out_meta,
     input logic                    lrn_active_half,
+    input logic                    lrn_shadow_on,
+    input logic                    lrn_swap_wait,
     input logic                    lrn_busy,
     input logic                    lrn_swap,
     input logic                    lrn_clear_start,
@@ -45,6 +50,8 @@ module mlg_learn_chk #(
   localparam int PEND_MAX = 3;
   localparam int CLEAR_BUSY_DELAY = 4;
   localparam logic [1:0] KIND_TILE = 2'd0;
+  localparam logic [1:0] KIND_END = 2'd1;
+  localparam int F_AGING = 1;
   localparam logic [2:0] ST_IDLE = 3'd0;
   localparam logic [2:0] ST_DRAIN = 3'd4;
 
@@ -69,6 +76,77 @@ module mlg_learn_chk #(
     if (!rst_n) chk_clear_started <= 1'b0;
     else if (lrn_clear_start) chk_clear_started <= 1'b1;
     else if (scb_clear_busy) chk_clear_started <= 1'b0;
+  end
+
+  // Hold-off in complete frames, max(1, ceil(P / (W * H)))
+  int unsigned chk_part_words;
+  int unsigned chk_frame_pixels;
+  int unsigned chk_hold_frames;
+  assign chk_part_words   = 32'd1024 << cfg_part_size;
+  assign chk_frame_pixels = 32'd256 * cfg_width_tiles * cfg_height_tiles;
+  always_comb begin
+    if (chk_frame_pixels == 0) chk_hold_frames = 32'hFFFF_FFFF;
+    else if (chk_part_words <= chk_frame_pixels) chk_hold_frames = 1;
+    else chk_hold_frames = (chk_part_words + chk_frame_pixels - 1) / chk_frame_pixels;
+  end
+
+  // Frame boundaries and the decision taken at them, seen a cycle later
+  logic chk_accept;
+  logic chk_boundary;
+  logic chk_open_r;
+  logic chk_decided_r;
+  logic chk_decided_end_r;
+  logic chk_decided_aging_r;
+  logic chk_decided_holdoff_r;
+  logic chk_decided_wait_r;
+  logic chk_take;
+  assign chk_accept = hsh_out_valid && hsh_out_ready && cfg_enable;
+  assign chk_boundary = chk_accept && !chk_open_r;
+  assign chk_take = chk_decided_r && lrn_swap_wait && !chk_decided_wait_r;
+
+  // Hold-off from a taken swap until HOLD frames have ended without an
+  // abort. A frame that is only an end marker can take the swap and end in
+  // one item, so it is counted once the take shows.
+  logic chk_holdoff_r;
+  logic chk_holdoff_next;
+  int unsigned chk_complete_r;
+  int unsigned chk_complete_next;
+  always_comb begin
+    chk_holdoff_next  = chk_holdoff_r;
+    chk_complete_next = chk_complete_r;
+    if (chk_take) begin
+      chk_holdoff_next  = 1'b1;
+      chk_complete_next = chk_decided_end_r ? 1 : 0;
+    end
+    if (chk_accept && hsh_out_kind == KIND_END && chk_holdoff_next)
+      chk_complete_next = chk_complete_next + 1;
+    if (chk_complete_next >= chk_hold_frames) chk_holdoff_next = 1'b0;
+    if (!cfg_enable) chk_holdoff_next = 1'b0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_open_r <= 1'b0;
+      chk_decided_r <= 1'b0;
+      chk_decided_end_r <= 1'b0;
+      chk_decided_aging_r <= 1'b0;
+      chk_decided_holdoff_r <= 1'b0;
+      chk_decided_wait_r <= 1'b0;
+      chk_holdoff_r <= 1'b0;
+      chk_complete_r <= 0;
+    end else begin
+      if (!cfg_enable) chk_open_r <= 1'b0;
+      else if (chk_accept) chk_open_r <= (hsh_out_kind == KIND_TILE);
+      chk_decided_r <= chk_boundary;
+      if (chk_boundary) begin
+        chk_decided_end_r <= (hsh_out_kind == KIND_END);
+        chk_decided_aging_r <= hsh_out_cfg[F_AGING];
+        chk_decided_holdoff_r <= chk_holdoff_r;
+        chk_decided_wait_r <= lrn_swap_wait;
+      end
+      chk_holdoff_r  <= chk_holdoff_next;
+      chk_complete_r <= chk_complete_next;
+    end
   end
 
   // Input stream from the hasher
@@ -125,6 +203,11 @@ module mlg_learn_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) lrn_clear_start |-> !scb_clear_busy);
   a_clear_start_half :
   assert property (@(posedge clk) disable iff (!rst_n) lrn_clear_start |-> lrn_clear_half != lrn_active_half);
+  a_no_swap_in_holdoff :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_take |-> !chk_decided_holdoff_r);
+  a_shadow_after_holdoff :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_decided_r |-> lrn_shadow_on == (chk_decided_aging_r && !chk_take && !chk_decided_holdoff_r));
   a_clear_busy_follows :
   assert property (@(posedge clk) disable iff (!rst_n)
       lrn_clear_start |-> ##[1:CLEAR_BUSY_DELAY] scb_clear_busy);
@@ -195,6 +278,8 @@ bind mlg_learn mlg_learn_chk #(
     .cfg_bands(cfg_bands),
     .cfg_part_base(cfg_part_base),
     .cfg_part_size(cfg_part_size),
+    .cfg_width_tiles(cfg_width_tiles),
+    .cfg_height_tiles(cfg_height_tiles),
     .hsh_out_valid(hsh_out_valid),
     .hsh_out_ready(hsh_out_ready),
     .hsh_out_kind(hsh_out_kind),
@@ -209,6 +294,7 @@ bind mlg_learn mlg_learn_chk #(
       hsh_out_flags,
       hsh_out_stamp
     }),
+    .hsh_out_cfg(hsh_out_cfg),
     .lrn_req_valid(lrn_req_valid),
     .lrn_req_ready(lrn_req_ready),
     .lrn_req_rmw(lrn_req_rmw),
@@ -230,6 +316,8 @@ bind mlg_learn mlg_learn_chk #(
       lrn_out_stamp
     }),
     .lrn_active_half(lrn_active_half),
+    .lrn_shadow_on(lrn_shadow_on),
+    .lrn_swap_wait(lrn_swap_wait),
     .lrn_busy(lrn_busy),
     .lrn_swap(lrn_swap),
     .lrn_clear_start(lrn_clear_start),

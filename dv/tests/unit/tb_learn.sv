@@ -256,7 +256,7 @@ module tb #(
   logic m_active;
   logic m_pending;
   int m_since;
-  int m_budget;
+  int m_hold;
   logic m_frame_open;
   logic m_shadow;
   logic m_must_wait;
@@ -303,7 +303,7 @@ module tb #(
     m_active = 1'b0;
     m_pending = 1'b0;
     m_since = 0;
-    m_budget = 0;
+    m_hold = 0;
     m_frame_open = 1'b0;
     m_shadow = 1'b0;
     m_must_wait = 1'b0;
@@ -338,6 +338,15 @@ module tb #(
     end
   endfunction
 
+  // Hold-off in complete frames, max(1, ceil(P / (W * H)))
+  function automatic int hold_frames();
+    int part_words;
+    int frame_pixels;
+    part_words   = 1024 << cfg_part_size;
+    frame_pixels = 256 * int'(cfg_width_tiles) * int'(cfg_height_tiles);
+    return (part_words <= frame_pixels) ? 1 : (part_words + frame_pixels - 1) / frame_pixels;
+  endfunction
+
   // Model of one accepted item, written from the rules
   function automatic void model_item(input item_t it);
     logic boundary;
@@ -359,7 +368,7 @@ module tb #(
     if (boundary) begin
       period = it.cfg[F_PERIOD+:8];
       due = it.cfg[F_AGING] && (m_pending || it.cfg[F_SWAP] || (period != 0 && m_since >= period));
-      holdoff = (m_budget > 0);
+      holdoff = (m_hold > 0);
       clearing = clear_expected;
       if (due && !holdoff && !clearing) begin
         exp_clear_half.push_back(m_active);
@@ -367,7 +376,7 @@ module tb #(
         m_active = !m_active;
         m_pending = 1'b0;
         m_since = 0;
-        m_budget = 4 << cfg_part_size;
+        m_hold = hold_frames();
         clear_expected = 1'b1;
         clear_last_item = accept_count +
             (($urandom_range(0, 2) == 0) ? $urandom_range(0, 14) : $urandom_range(0, 3));
@@ -381,7 +390,7 @@ module tb #(
         if (clearing && !holdoff) clear_defers++;
         m_pending = 1'b1;
       end
-      m_shadow = it.cfg[F_AGING] && (m_budget == 0);
+      m_shadow = it.cfg[F_AGING] && (m_hold == 0);
       m_must_wait = m_shadow && clearing;
       if (m_must_wait) begin
         // This item waits for the clear, so the clear ends while it waits
@@ -402,9 +411,9 @@ module tb #(
     o.pending = m_pending;
 
     if (it.kind != KIND_TILE) begin
-      m_since  = (m_since >= 255) ? 255 : m_since + 1;
-      m_budget = m_budget - int'(cfg_width_tiles) * int'(cfg_height_tiles);
-      if (m_budget < 0) m_budget = 0;
+      m_since = (m_since >= 255) ? 255 : m_since + 1;
+      // Only a frame that ends without an abort counts towards the hold-off
+      if (it.kind == KIND_END && m_hold > 0) m_hold--;
       m_frame_open = 1'b0;
       exp_out.push_back(o);
       return;
@@ -599,7 +608,7 @@ module tb #(
           exp_tile[b].delete();
         end
         m_frame_open = 1'b0;
-        m_budget = 0;
+        m_hold = 0;
       end
     end
   end
@@ -690,7 +699,9 @@ module tb #(
       guard++;
     end while (!(hsh_out_ready && cfg_enable) && cfg_enable && guard < 5000);
     if (guard >= 5000) begin
-      $display("FAIL tb_learn: item not accepted after %0d cycles", guard);
+      $display(
+          "FAIL tb_learn: item not accepted after %0d cycles, shadow on %b (model %b), clear wait %b",
+          guard, lrn_shadow_on, m_shadow, u_dut.u_aging.lrn_clear_wait_q);
       $fatal(1);
     end
     @(negedge clk);
@@ -854,6 +865,31 @@ module tb #(
     send_item(make_marker(cfg));
   endtask
 
+  // A frame of the given tiles that ends with the given marker
+  task automatic marked_frame(input int tiles, input logic [1:0] kind, input logic swap,
+                              input int period);
+    logic [53:0] cfg;
+    item_t marker;
+    cfg = frame_cfg(1'b1, 1'b1, period);
+    cfg[F_SWAP] = swap;
+    for (int t = 0; t < tiles; t++) send_item(make_tile(cfg));
+    marker = make_marker(cfg);
+    marker.kind = kind;
+    send_item(marker);
+  endtask
+
+  // End a running clear before the next item
+  task automatic land_clear();
+    int guard;
+    guard = 0;
+    if (clear_expected && clear_last_item > accept_count) clear_last_item = accept_count;
+    while (clear_expected && guard < 400) begin
+      @(negedge clk);
+      guard++;
+    end
+    if (guard >= 400) fail("clear did not land");
+  endtask
+
   task automatic settle();
     int guard;
     guard = 0;
@@ -935,6 +971,136 @@ module tb #(
     aging_frame(1'b1, 1'b0, 0);
     settle();
     expect_aging("hold-off ended by the disable", swaps + 2, deferred + 1, half, 1'b0, 1'b1);
+  endtask
+
+  // Channel settings for the hold-off cases, HOLD = max(1, ceil(P / (W * H)))
+  task automatic holdoff_geometry(input int part_size, input int width, input int height);
+    disable_and_drain("hold-off geometry");
+    cfg_part_size = 3'(part_size);
+    cfg_part_base = 5'd0;
+    cfg_width_tiles = 7'(width);
+    cfg_height_tiles = 7'(height);
+    history.delete();
+    repeat (2) @(negedge clk);
+    cfg_enable = 1'b1;
+  endtask
+
+  // Only frames that end without an abort count towards the hold-off, while
+  // aborted frames still count for PERIOD
+  task automatic aging_aborts();
+    int   swaps;
+    int   deferred;
+    logic half;
+    cfg_bands = 4'd4;
+    cfg_kcode = 2'd2;
+    ready_pct = 80;
+    out_stall_pct = 0;
+    gap_max = 2;
+
+    // HOLD = 1 and an aborted swap frame
+    holdoff_geometry(0, 2, 2);
+    swaps = seen_swaps;
+    deferred = seen_deferred;
+    half = lrn_active_half;
+    marked_frame(2, KIND_ABORT, 1'b1, 0);
+    settle();
+    land_clear();
+    expect_aging("aborted swap frame", swaps + 1, deferred, !half, 1'b0, 1'b0);
+    marked_frame(4, KIND_END, 1'b0, 0);
+    settle();
+    expect_aging("complete frame after an aborted swap frame", swaps + 1, deferred, !half, 1'b0,
+                 1'b0);
+    marked_frame(2, KIND_ABORT, 1'b0, 0);
+    settle();
+    expect_aging("aborted frame after the first complete one", swaps + 1, deferred, !half, 1'b0,
+                 1'b1);
+    marked_frame(4, KIND_END, 1'b0, 0);
+    settle();
+    expect_aging("complete frame after the hold-off", swaps + 1, deferred, !half, 1'b0, 1'b1);
+
+    // HOLD = 2 with aborted frames inside the hold-off, a deferred swap and PERIOD
+    holdoff_geometry(0, 1, 2);
+    swaps = seen_swaps;
+    deferred = seen_deferred;
+    half = lrn_active_half;
+    marked_frame(2, KIND_END, 1'b1, 0);
+    settle();
+    land_clear();
+    expect_aging("complete swap frame", swaps + 1, deferred, !half, 1'b0, 1'b0);
+    marked_frame(1, KIND_ABORT, 1'b1, 0);
+    settle();
+    expect_aging("swap in an aborted hold-off frame", swaps + 1, deferred + 1, !half, 1'b1, 1'b0);
+    marked_frame(1, KIND_ABORT, 1'b0, 0);
+    settle();
+    expect_aging("second aborted hold-off frame", swaps + 1, deferred + 1, !half, 1'b1, 1'b0);
+    marked_frame(1, KIND_ABORT, 1'b1, 0);
+    settle();
+    expect_aging("request joins the deferred swap", swaps + 1, deferred + 1, !half, 1'b1, 1'b0);
+    marked_frame(2, KIND_END, 1'b0, 0);
+    settle();
+    expect_aging("second complete frame", swaps + 1, deferred + 1, !half, 1'b1, 1'b0);
+    marked_frame(1, KIND_ABORT, 1'b0, 0);
+    settle();
+    land_clear();
+    expect_aging("deferred swap taken after the hold-off", swaps + 2, deferred + 1, half, 1'b0,
+                 1'b0);
+    marked_frame(2, KIND_END, 1'b0, 3);
+    settle();
+    expect_aging("PERIOD frame two", swaps + 2, deferred + 1, half, 1'b0, 1'b0);
+    marked_frame(1, KIND_ABORT, 1'b0, 3);
+    settle();
+    expect_aging("PERIOD frame three", swaps + 2, deferred + 1, half, 1'b0, 1'b0);
+    marked_frame(2, KIND_END, 1'b0, 3);
+    settle();
+    expect_aging("PERIOD due in the hold-off", swaps + 2, deferred + 2, half, 1'b1, 1'b0);
+    marked_frame(2, KIND_END, 1'b0, 0);
+    settle();
+    land_clear();
+    expect_aging("PERIOD swap taken", swaps + 3, deferred + 2, !half, 1'b0, 1'b0);
+
+    // HOLD = 3 with complete and aborted frames mixed
+    holdoff_geometry(1, 1, 3);
+    swaps = seen_swaps;
+    deferred = seen_deferred;
+    half = lrn_active_half;
+    marked_frame(2, KIND_ABORT, 1'b1, 0);
+    settle();
+    land_clear();
+    expect_aging("HOLD 3, aborted swap frame", swaps + 1, deferred, !half, 1'b0, 1'b0);
+    marked_frame(3, KIND_END, 1'b0, 0);
+    settle();
+    expect_aging("HOLD 3, complete frame one", swaps + 1, deferred, !half, 1'b0, 1'b0);
+    marked_frame(1, KIND_ABORT, 1'b0, 0);
+    settle();
+    expect_aging("HOLD 3, aborted frame", swaps + 1, deferred, !half, 1'b0, 1'b0);
+    marked_frame(3, KIND_END, 1'b0, 0);
+    settle();
+    expect_aging("HOLD 3, complete frame two", swaps + 1, deferred, !half, 1'b0, 1'b0);
+    marked_frame(2, KIND_ABORT, 1'b0, 0);
+    settle();
+    marked_frame(1, KIND_ABORT, 1'b0, 0);
+    settle();
+    expect_aging("HOLD 3, two more aborted frames", swaps + 1, deferred, !half, 1'b0, 1'b0);
+    marked_frame(3, KIND_END, 1'b0, 0);
+    settle();
+    expect_aging("HOLD 3, complete frame three", swaps + 1, deferred, !half, 1'b0, 1'b0);
+    marked_frame(1, KIND_ABORT, 1'b0, 0);
+    settle();
+    expect_aging("HOLD 3, frame after the hold-off", swaps + 1, deferred, !half, 1'b0, 1'b1);
+
+    // A disable ends a hold-off that aborted frames keep open
+    marked_frame(3, KIND_END, 1'b1, 0);
+    settle();
+    land_clear();
+    marked_frame(2, KIND_ABORT, 1'b0, 0);
+    settle();
+    expect_aging("HOLD 3, second swap", swaps + 2, deferred, half, 1'b0, 1'b0);
+    disable_and_drain("disable in an aborted hold-off");
+    @(negedge clk);
+    cfg_enable = 1'b1;
+    marked_frame(1, KIND_ABORT, 1'b0, 0);
+    settle();
+    expect_aging("hold-off ended by the disable", swaps + 2, deferred, half, 1'b0, 1'b1);
   endtask
 
   // An upset in one copy of the aging register is outvoted and reported once
@@ -1058,6 +1224,7 @@ module tb #(
     end
 
     aging_across_disable();
+    aging_aborts();
     aging_upset();
     disable_and_drain("end of aging across disable");
     check_counts("aging across disable");
