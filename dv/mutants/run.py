@@ -39,41 +39,23 @@ def say(text):
 
 
 def read_table(path):
-    header = []
-    rows = []
-    with open(path) as handle:
-        for line in handle:
-            # Comments and the removed rows are kept as they are
-            if line.startswith("#") or not line.strip():
-                header.append(line)
-                continue
-            fields = line.rstrip("\n").split("\t")
-            if fields[0] == "id":
-                if fields != COLUMNS:
-                    sys.exit("{}: unexpected columns {}".format(path, fields))
-                continue
-            if len(fields) < len(COLUMNS):
-                fields += [""] * (len(COLUMNS) - len(fields))
-            rows.append(dict(zip(COLUMNS, fields)))
+    header, rows = [], []
+    for line in open(path):
+        fields = line.rstrip("\n").split("\t")
+        # Comments and the removed rows are kept as they are
+        if line.startswith("#") or not line.strip():
+            header.append(line)
+        elif fields[0] == "id" and fields != COLUMNS:
+            sys.exit("{}: unexpected columns {}".format(path, fields))
+        elif fields[0] != "id":
+            rows.append(dict(zip(COLUMNS, fields + [""] * (len(COLUMNS) - len(fields)))))
     return header, rows
 
 
 def write_table(path, header, rows):
     with open(path, "w") as handle:
-        handle.writelines(header)
-        handle.write("\t".join(COLUMNS) + "\n")
-        for row in rows:
-            handle.write("\t".join(row[c] for c in COLUMNS) + "\n")
-
-
-def list_entries(test):
-    entries = []
-    with open(os.path.join(TEST_DIR, test + ".f")) as handle:
-        for line in handle:
-            s = line.split("//")[0].strip()
-            if s:
-                entries.append(s)
-    return entries
+        handle.writelines(header + ["\t".join(COLUMNS) + "\n"])
+        handle.writelines("\t".join(row[c] for c in COLUMNS) + "\n" for row in rows)
 
 
 def code_of(text):
@@ -83,23 +65,19 @@ def code_of(text):
 
 def judge(test, status, log):
     """Mirror the unit test judgement of the Makefile."""
-    with open(log, errors="replace") as handle:
-        lines = handle.read().split("\n")
+    lines = open(log, errors="replace").read().split("\n")
     passed = status == 0 and "PASS " + test in lines and not any(l.startswith("FAIL " + test) for l in lines)
     reason = next((l for l in lines if l.startswith("FAIL " + test)), "")
-    if not reason:
-        reason = next((l.strip() for l in lines if re.search(r"error|assert|fatal", l, re.I)), "")
-    if not reason:
-        reason = "exit status {}".format(status)
-    return passed, reason
+    reason = reason or next((l.strip() for l in lines if re.search(r"error|assert|fatal", l, re.I)), "")
+    return passed, reason or "exit status {}".format(status)
 
 
 def run(command, cwd, log, timeout):
+    """Exit status and seconds of a command, status None after a time-out."""
     start = time.monotonic()
     with open(log, "w") as handle:
-        process = subprocess.Popen(
-            command, shell=True, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT, start_new_session=True
-        )
+        process = subprocess.Popen(command, shell=True, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
         try:
             status = process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
@@ -115,50 +93,40 @@ def fill(template, **values):
     return template
 
 
-def baseline(test, args):
-    folder = os.path.join(args.build, "base")
-    log = os.path.join(folder, test + ".log")
+def simulate(test, args, folder, log, timeout):
     command = fill(args.sim, list=os.path.join(TEST_DIR, test + ".f"), tb=os.path.join(TEST_DIR, test + ".sv"))
-    status, seconds = run(command, ".", log, args.test_timeout)
-    passed = status is not None and judge(test, status, log)[0]
-    return passed, seconds
+    return run(command, folder, log, timeout)
 
 
 def prepare(row, folder):
     """Copy the test's sources into folder and apply the fault; return the outcome or None."""
-    if os.path.exists(folder):
-        shutil.rmtree(folder)
-    entries = list_entries(row["test"])
+    shutil.rmtree(folder, ignore_errors=True)
+    with open(os.path.join(TEST_DIR, row["test"] + ".f")) as handle:
+        entries = [s for s in (line.split("//")[0].strip() for line in handle) if s]
     sources = [e for e in entries if not e.startswith(("+", "-"))]
-    for path in sources + [os.path.join(TEST_DIR, row["test"] + ".f"), os.path.join(TEST_DIR, row["test"] + ".sv")]:
+    for path in sources + [os.path.join(TEST_DIR, row["test"] + ext) for ext in (".f", ".sv")]:
         os.makedirs(os.path.join(folder, os.path.dirname(path)), exist_ok=True)
         shutil.copy2(path, os.path.join(folder, path))
-    for entry in entries:
-        if entry.startswith("+incdir+"):
-            for include in entry[len("+incdir+"):].split("+"):
-                if include and not os.path.exists(os.path.join(folder, include)):
-                    shutil.copytree(include, os.path.join(folder, include))
+    for entry in (e for e in entries if e.startswith("+incdir+")):
+        for include in entry[len("+incdir+"):].split("+"):
+            if include and not os.path.exists(os.path.join(folder, include)):
+                shutil.copytree(include, os.path.join(folder, include))
     if row["file"] not in sources:
         return "line gone"
 
-    target = os.path.join(folder, row["file"])
-    with open(target) as handle:
-        lines = handle.read().split("\n")
     # The line is found by its text, nearest to where it was drawn
-    wanted = int(row["line"])
+    target = os.path.join(folder, row["file"])
+    lines = open(target).read().split("\n")
     matches = [n for n, text in enumerate(lines, 1) if code_of(text) == row["old"]]
     if not matches:
         return "line gone"
-    number = min(matches, key=lambda n: (abs(n - wanted), n))
+    number = min(matches, key=lambda n: (abs(n - int(row["line"])), n))
     text = lines[number - 1]
-    indent = text[: len(text) - len(text.lstrip())]
-    lines[number - 1] = indent + row["new"]
+    lines[number - 1] = text[: len(text) - len(text.lstrip())] + row["new"]
     with open(target, "w") as handle:
         handle.write("\n".join(lines))
-
-    rtl = [e for e in entries if not e.startswith("dv/")]
     with open(os.path.join(folder, "rtl.f"), "w") as handle:
-        handle.write("\n".join(rtl) + "\n")
+        handle.write("\n".join(e for e in entries if not e.startswith("dv/")) + "\n")
     return None
 
 
@@ -168,41 +136,33 @@ def mutant(row, args, timeout):
     if outcome:
         return outcome, ""
     top = os.path.splitext(os.path.basename(row["file"]))[0]
-    status, _ = run(fill(args.lint, list="rtl.f", top=top), folder, os.path.join(folder, "build.log"), timeout)
-    if status != 0:
+    if run(fill(args.lint, list="rtl.f", top=top), folder, os.path.join(folder, "build.log"), timeout)[0] != 0:
         return "no build", "see {}/build.log".format(folder)
-    test = row["test"]
-    command = fill(args.sim, list=os.path.join(TEST_DIR, test + ".f"), tb=os.path.join(TEST_DIR, test + ".sv"))
     log = os.path.join(folder, "test.log")
-    status, seconds = run(command, folder, log, timeout)
+    status, seconds = simulate(row["test"], args, folder, log, timeout)
     if status is None:
         return "time-out", "after {:.0f} s".format(seconds)
-    passed, reason = judge(test, status, log)
+    passed, reason = judge(row["test"], status, log)
     if not passed:
         return "killed", reason
     job = os.path.join(EQUIV_DIR, row["id"] + ".sby")
-    if not os.path.exists(job):
-        return "survived", ""
-    return prove(row, folder, job, args)
+    return prove(row, folder, job, args) if os.path.exists(job) else ("survived", "")
 
 
 def prove(row, folder, job, args):
     """Run the equivalence job of a survivor."""
     work = os.path.join(folder, "equiv")
     os.makedirs(work)
-    for name in os.listdir(EQUIV_DIR):
-        shutil.copy2(os.path.join(EQUIV_DIR, name), work)
-    for name in os.listdir(INCLUDE_DIR):
-        shutil.copy2(os.path.join(INCLUDE_DIR, name), work)
+    for source in (EQUIV_DIR, INCLUDE_DIR):
+        for name in os.listdir(source):
+            shutil.copy2(os.path.join(source, name), work)
     shutil.copy2(row["file"], work)
     module = os.path.splitext(os.path.basename(row["file"]))[0]
-    with open(os.path.join(folder, row["file"])) as handle:
-        text = handle.read()
+    text = open(os.path.join(folder, row["file"])).read()
     text = re.sub(r"^module\s+{}\b".format(module), "module {}_mutant".format(module), text, count=1, flags=re.M)
     with open(os.path.join(work, module + "_mutant.v"), "w") as handle:
         handle.write(text)
-    status, _ = run(fill(args.prove, sby=os.path.basename(job)), work, os.path.join(work, "prove.log"), None)
-    if status == 0:
+    if run(fill(args.prove, sby=os.path.basename(job)), work, os.path.join(work, "prove.log"), None)[0] == 0:
         return "equivalent", "proved by {}".format(job)
     return "survived", "equivalence check failed, see {}/prove.log".format(work)
 
@@ -231,68 +191,61 @@ def main():
     os.makedirs(os.path.join(args.build, "base"), exist_ok=True)
 
     # Unit tests on the unmutated design
+    def baseline(test):
+        log = os.path.join(args.build, "base", test + ".log")
+        status, seconds = simulate(test, args, ".", log, args.test_timeout)
+        return status is not None and judge(test, status, log)[0], seconds
+
     tests = sorted({r["test"] for r in selected})
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        base = dict(zip(tests, pool.map(lambda t: baseline(t, args), tests)))
+        base = dict(zip(tests, pool.map(baseline, tests)))
     for test in tests:
         if not base[test][0]:
             say("skip {}: fails on the unmutated design".format(test))
 
     # Mutants, longest tests first
-    runnable = [r for r in selected if base[r["test"]][0]]
-    runnable.sort(key=lambda r: -base[r["test"]][1])
+    runnable = sorted((r for r in selected if base[r["test"]][0]), key=lambda r: -base[r["test"]][1])
     results = {}
 
     def one(row):
         timeout = max(args.min_timeout, args.timeout_factor * base[row["test"]][1])
         outcome, reason = mutant(row, args, timeout)
         results[row["id"]] = outcome
-        label = outcome
-        if outcome == "survived" and row["waiver"].strip():
-            label = "survived (waived)"
-        say(
-            "{:<4} {:<17} {}:{} {} ({}){}".format(
-                row["id"], label, row["file"], row["line"], row["operator"], row["test"],
-                ": " + reason if reason else "",
-            )
-        )
+        label = "survived (waived)" if outcome == "survived" and row["waiver"].strip() else outcome
+        say("{:<4} {:<17} {}:{} {} ({}){}".format(row["id"], label, row["file"], row["line"], row["operator"],
+                                                  row["test"], ": " + reason if reason else ""))
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         list(pool.map(one, runnable))
-
     for row in selected:
-        if row["id"] in results:
-            row["result"] = results[row["id"]]
+        row["result"] = results.get(row["id"], row["result"])
     write_table(os.path.join(args.build, "results.tsv"), header, rows)
     if args.record:
         write_table(args.table, header, rows)
 
-    counts = {}
-    for outcome in results.values():
-        counts[outcome] = counts.get(outcome, 0) + 1
+    # Summary
+    count = lambda outcome: sum(1 for r in results.values() if r == outcome)
     open_survivors = [r["id"] for r in runnable if results[r["id"]] == "survived" and not r["waiver"].strip()]
     broken = [r["id"] for r in runnable if results[r["id"]] not in ("killed", "survived", "equivalent")]
-    skipped = len(selected) - len(runnable)
-    others = ", ".join(
-        "{} {}".format(counts[k], k) for k in ("no build", "line gone", "time-out") if counts.get(k)
-    )
-    if others or skipped:
-        say("{}{}{}".format(others, ", " if others and skipped else "", "{} skipped".format(skipped) if skipped else ""))
-    survived = counts.get("survived", 0) + counts.get("equivalent", 0)
+    skipped = [r["id"] for r in selected if not base[r["test"]][0]]
+    notes = ["{} {}".format(count(k), k) for k in ("no build", "line gone", "time-out") if count(k)]
+    notes += ["{} skipped".format(len(skipped))] if skipped else []
+    if notes:
+        say(", ".join(notes))
+    survived = count("survived") + count("equivalent")
     if survived:
-        say(
-            "survivors: {} proved equivalent, {} waived, {} open".format(
-                counts.get("equivalent", 0), survived - counts.get("equivalent", 0) - len(open_survivors),
-                len(open_survivors),
-            )
-        )
+        say("survivors: {} proved equivalent, {} waived, {} open".format(
+            count("equivalent"), survived - count("equivalent") - len(open_survivors), len(open_survivors)))
     say("run time {:.0f} s".format(time.monotonic() - started))
     if open_survivors:
         say("FAIL mutants: survivors without a waiver: {}".format(" ".join(open_survivors)))
     if broken:
         say("FAIL mutants: rows to replace or rerun: {}".format(" ".join(broken)))
-    say("{} killed, {} survived".format(counts.get("killed", 0), survived))
-    return 1 if open_survivors or broken else 0
+    # A row whose test fails unmutated cannot be judged, so it fails the run
+    if skipped:
+        say("FAIL mutants: rows not run, as their test fails unmutated: {}".format(" ".join(skipped)))
+    say("{} killed, {} survived".format(count("killed"), survived))
+    return 1 if open_survivors or broken or skipped else 0
 
 
 if __name__ == "__main__":
