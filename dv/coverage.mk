@@ -69,12 +69,12 @@ $(COVERAGE_DIR)/harness/$(1)/harness: $(MODEL_SOURCES) $(MODEL_HEADERS) $(HARNES
     dv/harness/harness.mk dv/coverage.mk
 	@mkdir -p $$(@D)
 	@$(VERILATOR) --cc --exe $(COVERAGE_VFLAGS) --x-initial unique \
-	  --top-module mlg_core -f $(HARNESS_FILELIST) $(HARNESS_ASSERTS) dv/coverage/write_hook.sv \
+	  --top-module $(HARNESS_TOP) -f $(HARNESS_FILELIST) $(HARNESS_ASSERTS) dv/coverage/write_hook.sv \
 	  $(HARNESS_PARAMS_$(1)) $(HARNESS_VFLAGS) --Mdir $$(@D)/obj -o $$(abspath $$@) \
 	  -CFLAGS "-std=c++17 $(HARNESS_DEFS_$(1)) -I$(abspath dv/harness) -I$(abspath dv/model)" \
 	  $(abspath $(MODEL_SOURCES) $(HARNESS_SOURCES) dv/coverage/write_hook.cpp) > $$(@D)/build.log 2>&1 \
 	  || { echo "FAIL $(1) harness: coverage build failed (log: $$(@D)/build.log)"; exit 1; }
-	@$(MAKE) --no-print-directory -C $$(@D)/obj -f Vmlg_core.mk $(COVERAGE_HARNESS_OPT) >> $$(@D)/build.log 2>&1 \
+	@$(MAKE) --no-print-directory -C $$(@D)/obj -f V$(HARNESS_TOP).mk $(COVERAGE_HARNESS_OPT) >> $$(@D)/build.log 2>&1 \
 	  || { echo "FAIL $(1) harness: coverage build failed (log: $$(@D)/build.log)"; exit 1; }
 
 $(COVERAGE_DIR)/harness/$(1)/%.result: $(COVERAGE_DIR)/harness/$(1)/harness

@@ -24,13 +24,12 @@ module mlg_mutant_m13_fv #(
     cfg_fill,
     cfg_dead_table,
     cfg_frame_cfg,
-    hst_wdg_fire
+    hst_wdg_fire,
+    tlm_frame_done
 );
 
   `include "mlg_params.vh"
   `include "mlg_regs.vh"
-
-  localparam int DEAD_TABLE_W = DEAD_ENTRIES * 32;
 
   input logic clk;
   input logic rst_n;
@@ -46,6 +45,7 @@ module mlg_mutant_m13_fv #(
   input logic [DEAD_TABLE_W-1:0] cfg_dead_table;
   input logic [FCFG_W-1:0] cfg_frame_cfg;
   input logic hst_wdg_fire;
+  input logic tlm_frame_done;
 
   typedef struct packed {
     logic               pix_tready;
@@ -64,6 +64,7 @@ module mlg_mutant_m13_fv #(
     logic               sof_taken;
     logic               in_frame;
     logic               pix_accepted;
+    logic               overload;
   } ports_t;
 
   ports_t gold;
@@ -88,6 +89,7 @@ module mlg_mutant_m13_fv #(
       .cfg_dead_table  (cfg_dead_table),
       .cfg_frame_cfg   (cfg_frame_cfg),
       .hst_wdg_fire    (hst_wdg_fire),
+      .tlm_frame_done  (tlm_frame_done),
       .ing_pix_valid   (gold.pix_valid),
       .ing_pix_data    (gold.pix_data),
       .ing_pix_sat     (gold.pix_sat),
@@ -102,7 +104,8 @@ module mlg_mutant_m13_fv #(
       .ing_err_kind    (gold.err_kind),
       .ing_sof_taken   (gold.sof_taken),
       .ing_in_frame    (gold.in_frame),
-      .ing_pix_accepted(gold.pix_accepted)
+      .ing_pix_accepted(gold.pix_accepted),
+      .ing_overload    (gold.overload)
   );
 
   mlg_ingest_mutant #(
@@ -124,6 +127,7 @@ module mlg_mutant_m13_fv #(
       .cfg_dead_table  (cfg_dead_table),
       .cfg_frame_cfg   (cfg_frame_cfg),
       .hst_wdg_fire    (hst_wdg_fire),
+      .tlm_frame_done  (tlm_frame_done),
       .ing_pix_valid   (mutant.pix_valid),
       .ing_pix_data    (mutant.pix_data),
       .ing_pix_sat     (mutant.pix_sat),
@@ -138,7 +142,8 @@ module mlg_mutant_m13_fv #(
       .ing_err_kind    (mutant.err_kind),
       .ing_sof_taken   (mutant.sof_taken),
       .ing_in_frame    (mutant.in_frame),
-      .ing_pix_accepted(mutant.pix_accepted)
+      .ing_pix_accepted(mutant.pix_accepted),
+      .ing_overload    (mutant.overload)
   );
 
   // Reset in the first cycle
@@ -156,6 +161,7 @@ module mlg_mutant_m13_fv #(
       assert (gold.sof_taken == mutant.sof_taken);
       assert (gold.in_frame == mutant.in_frame);
       assert (gold.pix_accepted == mutant.pix_accepted);
+      assert (gold.overload == mutant.overload);
       if (gold.pix_valid) begin
         assert (gold.pix_data == mutant.pix_data);
         assert (gold.pix_sat == mutant.pix_sat);
