@@ -3,7 +3,8 @@
 // A clear started on a legal partition writes only rows of the half (swap) or
 // of the whole partition (host clear) that it was started on, and every bank
 // walks that row range from its first row to its last before it goes idle.
-// The partition registers are free between starts.
+// The partition registers are free between starts. Where they change only
+// as the host allows, every row also lies in the partition in force.
 module mlg_clear_contain_fv #(
     parameter int NUM_CHANNELS = 1,
     parameter int BANK_DEPTH   = 1024
@@ -132,6 +133,38 @@ module mlg_clear_contain_fv #(
       else go_q <= go;
     end
 
+    // Partition changes in mid-run. The host changes the partition only
+    // while the channel is disabled and its clear has ended. As long as the
+    // registers kept to that, every clear row lies in the current partition.
+    logic locked_q;
+    logic [4:0] base_q;
+    logic [2:0] size_q;
+    logic lock_kept_q;
+    logic lock_kept;
+    logic [4:0] run_base_q;
+    logic [2:0] run_size_q;
+    assign lock_kept = lock_kept_q && !(locked_q && (base != base_q || size != size_q));
+
+    always_ff @(posedge clk) begin
+      locked_q <= rst_n && (scb_clear_busy[c] || go);
+      base_q   <= base;
+      size_q   <= size;
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        lock_kept_q <= 1'b1;
+        run_base_q  <= '0;
+        run_size_q  <= '0;
+      end else begin
+        lock_kept_q <= lock_kept;
+        if (go) begin
+          run_base_q <= base;
+          run_size_q <= size;
+        end
+      end
+    end
+
     for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
       localparam int PORT = c * NUM_BANKS + b;
       logic [15:0] row;
@@ -158,6 +191,10 @@ module mlg_clear_contain_fv #(
           end
           // Every bank starts at the first row and stops only after the last
           if (go_q) assert (clr_req_valid[PORT] && row == run_first_q);
+          // Inside the partition in force
+          if (clr_req_valid[PORT] && lock_kept) begin
+            assert (row >= part_row && row < part_row + 2 * half_rows);
+          end
           if (valid_q && !clr_req_valid[PORT] && !go_q) assert (last_grant_q);
         end
       end
@@ -169,6 +206,7 @@ module mlg_clear_contain_fv #(
           assert (u_scrubber.g_chan[c].u_clear.scb_last_row_r == run_last_q);
           assert (u_scrubber.g_chan[c].u_clear.g_bank[b].scb_row_r >= run_first_q);
           assert (u_scrubber.g_chan[c].u_clear.g_bank[b].scb_row_r <= run_last_q);
+          if (lock_kept) assert (base == run_base_q && size == run_size_q);
         end
       end
     end
@@ -177,7 +215,26 @@ module mlg_clear_contain_fv #(
       if (rst_n && run_q) begin
         assert (run_first_q <= run_last_q);
         assert (run_last_q < BANK_DEPTH);
+        assert (run_first_q >= run_base_q * UNIT_ROWS);
+        assert (run_last_q < run_base_q * UNIT_ROWS + (UNIT_ROWS << run_size_q));
       end
+      if (rst_n && !fv_first && scb_clear_busy[c]) assert (locked_q);
+    end
+
+    // Reachability: a clear in a partition that has moved while unlocked
+    logic moved_q;
+    logic [1:0] age_q;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        moved_q <= 1'b0;
+        age_q   <= '0;
+      end else begin
+        if (age_q != 2'd3) age_q <= age_q + 2'd1;
+        if (age_q == 2'd3 && !locked_q && (base != base_q || size != size_q)) moved_q <= 1'b1;
+      end
+    end
+    always_comb begin
+      if (rst_n) cover (moved_q && lock_kept && clr_req_valid[c*NUM_BANKS] && base != 0);
     end
 
     // Reachability: the grant of the last row of an upper half

@@ -228,6 +228,26 @@ module mlg_learn_contain_fv #(
     end
   end
 
+  // Reachability of a request after the partition has moved
+  logic       requested_q;
+  logic       moved_q;
+  logic [4:0] seen_base_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      requested_q <= 1'b0;
+      moved_q     <= 1'b0;
+      seen_base_q <= '0;
+    end else if (lrn_req_valid != '0 && !requested_q) begin
+      requested_q <= 1'b1;
+      seen_base_q <= cfg_part_base;
+    end else if (requested_q && cfg_part_base != seen_base_q) begin
+      moved_q <= 1'b1;
+    end
+  end
+  always_comb begin
+    if (rst_n) cover (moved_q && lrn_req_valid != '0 && cfg_part_base != seen_base_q);
+  end
+
   // Reachability of the corners
   int unsigned top_row;
   assign top_row = lrn_req_row[7*ROW_W+:ROW_W];

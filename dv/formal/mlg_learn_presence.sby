@@ -1,6 +1,7 @@
 # No false absence of a live inserted signature, one channel of the small
-# build against a memory that follows the ordering rules: unbounded
-# (k-induction, k = 8), and a cover run of 40 cycles that reaches the checks
+# build in any band, with host writes, against a memory that follows the
+# ordering rules: unbounded (k-induction, k = 8), and a cover run of 40
+# cycles that reaches the checks
 [tasks]
 prove
 cover

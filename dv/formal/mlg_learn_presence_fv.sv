@@ -4,12 +4,15 @@
 // follows the ordering rules of the specification: every access takes effect
 // at its grant, responses come five cycles after it in grant order, clears
 // write zeros and a RMW of an uncorrectable word writes nothing. Read data is
-// free except where we know it. We pick one tile that passes the insert
-// decision and follow band 0 of it: the words of its index in the active and
-// the shadow half, and whether they hold all its positions. A later tile with
-// the same band 0 index and positions, looked up while the insert lives, must
-// read one of these words and find the band present, unless the word is
-// uncorrectable. Host writes and other channels are left out.
+// free except where we know it. We pick one band, any band in use, of one
+// tile that passes the insert decision, and follow the words of its index in
+// the active and the shadow half, and whether they hold all its positions.
+// A later tile with the same index and positions in that band, looked up
+// while the insert lives, must read one of these words and find the band
+// present, unless the word is uncorrectable or a host write has replaced it
+// since (the host and the channel are not ordered). Host writes to any word
+// of the bank are free. Scrub RMWs keep a word's content and other channels
+// never reach this partition, so neither appears here.
 module mlg_learn_presence_fv #(
     parameter int NUM_CHANNELS = 1,
     parameter int BANK_DEPTH   = 1024
@@ -44,8 +47,13 @@ module mlg_learn_presence_fv #(
     input logic [  1:0] fv_upset_word,
     input logic         fv_busy,
 
-    // Choice of the watched insert
-    input logic fv_arm
+    // Host writes at the watched bank
+    input logic       fv_host_grant,
+    input logic [9:0] fv_host_row,
+
+    // Choice of the watched band and insert
+    input logic [2:0] fv_band,
+    input logic       fv_arm
 );
 
   localparam int NUM_BANKS = 8;
@@ -165,10 +173,18 @@ module mlg_learn_presence_fv #(
       .scb_busy     (scb_clear_busy)
   );
 
-  // Reset in the first cycle
+  // Reset in the first cycle, one watched band throughout
   logic fv_first = 1'b1;
-  always_ff @(posedge clk) fv_first <= 1'b0;
-  always_comb if (fv_first) assume (!rst_n);
+  logic [2:0] band_q;
+  always_ff @(posedge clk) begin
+    fv_first <= 1'b0;
+    band_q   <= fv_band;
+  end
+  always_comb begin
+    if (fv_first)
+      assume (!rst_n);
+      else assume (fv_band == band_q);
+  end
 
   // Legal and locked configuration, and items as the hasher sends them
   logic [ 5:0] part_units;
@@ -184,7 +200,7 @@ module mlg_learn_presence_fv #(
     assume (cfg_height_tiles >= 7'd1 && cfg_height_tiles <= 7'd64);
     assume (hsh_out_kind != 2'd3);
     assume (hsh_out_cfg[53:46] != 8'd1);
-    assume ((hsh_out_idx[10:0] & ~idx_mask) == 0);
+    assume ((hsh_out_idx[fv_band*11+:11] & ~idx_mask) == 0);
   end
 
   logic        locked_q;
@@ -229,8 +245,8 @@ module mlg_learn_presence_fv #(
   // Item in learning control
   logic [10:0] item_idx;
   logic [23:0] item_pos;
-  assign item_idx = u_learn.lrn_idx_s1[0+:11];
-  assign item_pos = u_learn.lrn_pos_s1[0+:24];
+  assign item_idx = u_learn.lrn_idx_s1[fv_band*11+:11];
+  assign item_pos = u_learn.lrn_pos_s1[fv_band*24+:24];
 
   function automatic logic same_positions(logic [23:0] left, logic [23:0] right, logic [1:0] kcode);
     logic same;
@@ -279,7 +295,7 @@ module mlg_learn_presence_fv #(
   assign flip = lrn_active_half != half_q;
   assign swaps_now = arm_swaps + flip;
   assign live = armed && (swaps_now == 3'd0 || (arm_shadow && swaps_now == 3'd1));
-  assign arm = !armed && fv_arm && lrn_insert && cfg_enable;
+  assign arm = !armed && fv_arm && lrn_insert && cfg_enable && u_learn.lrn_band_en[fv_band];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -321,31 +337,44 @@ module mlg_learn_presence_fv #(
   logic [1:0] fill;
   logic [1:0] wipe;
   logic same_insert;
-  assign grant_row = lrn_req_row[0+:ROW_W];
-  assign clear_row = clr_req_row[0+:ROW_W];
+  assign grant_row = lrn_req_row[fv_band*ROW_W+:ROW_W];
+  assign clear_row = clr_req_row[fv_band*ROW_W+:ROW_W];
   assign now_active_word = arm ? word_row(
       part_row, half_rows, lrn_active_half, item_idx
   ) : active_word;
   assign now_shadow_word = arm ? word_row(
       part_row, half_rows, !lrn_active_half, item_idx
   ) : shadow_word;
-  assign set_now = arm ? {1'b0, u_learn.lrn_present_s2[0]} : set_q;
+  assign set_now = arm ? {1'b0, u_learn.lrn_present_s2[fv_band]} : set_q;
   assign unc_now = arm ? 2'b00 : unc_q;
-  assign same_insert = grant[0] && lrn_req_rmw[0] && same_positions(
-      lrn_req_pos[0+:24], arm ? item_pos : arm_pos, cfg_kcode
+  assign same_insert = grant[fv_band] && lrn_req_rmw[fv_band] && same_positions(
+      lrn_req_pos[fv_band*24+:24], arm ? item_pos : arm_pos, cfg_kcode
   );
   assign fill = {
     same_insert && grant_row == now_shadow_word, same_insert && grant_row == now_active_word
   };
   assign wipe = {
-    clr_req_ready[0] && clear_row == now_shadow_word,
-    clr_req_ready[0] && clear_row == now_active_word
+    clr_req_ready[fv_band] && clear_row == now_shadow_word,
+    clr_req_ready[fv_band] && clear_row == now_active_word
+  };
+
+  // A host write replaces a word with data we do not know
+  logic [1:0] host_q;
+  logic [1:0] host_now;
+  logic [1:0] host_hit;
+  assign host_now = arm ? 2'b00 : host_q;
+  assign host_hit = {
+    fv_host_grant && fv_host_row == now_shadow_word, fv_host_grant && fv_host_row == now_active_word
   };
 
   always_ff @(posedge clk) begin
-    set_q <= (set_now | (fill & ~unc_now)) & ~wipe;
-    unc_q <= (unc_now | fv_upset_word) & ~wipe;
+    set_q  <= (set_now | (fill & ~unc_now)) & ~wipe & ~host_hit;
+    unc_q  <= (unc_now | fv_upset_word) & ~wipe & ~host_hit;
+    host_q <= (host_now | host_hit) & ~wipe & ~fill;
   end
+
+  // Host writes take write halves, apart from the channel's reads and clears
+  always_comb assume (!(fv_host_grant && (grant[fv_band] || fv_clr_grant[fv_band])));
 
   // Later tile with the same index and positions
   logic check;
@@ -353,7 +382,7 @@ module mlg_learn_presence_fv #(
   logic live_index;
   assign live_index = swaps_now == 3'd0 ? 1'b0 : 1'b1;
   assign live_word = live_index ? now_shadow_word : now_active_word;
-  assign check = armed && live && grant[0] && !lrn_req_rmw[0] && item_idx == arm_idx &&
+  assign check = armed && live && grant[fv_band] && !lrn_req_rmw[fv_band] && item_idx == arm_idx &&
       same_positions(
       item_pos, arm_pos, cfg_kcode
   );
@@ -362,7 +391,7 @@ module mlg_learn_presence_fv #(
   always_comb begin
     if (rst_n && check) begin
       assert (grant_row == live_word);
-      assert (set_now[live_index] || unc_now[live_index]);
+      assert (set_now[live_index] || unc_now[live_index] || host_now[live_index]);
     end
   end
 
@@ -373,7 +402,7 @@ module mlg_learn_presence_fv #(
     if (!rst_n) begin
       for (int s = 0; s < RSP_DELAY; s++) read_known_pipe[s] <= 1'b0;
     end else begin
-      read_known_pipe[0] <= check && cfg_enable;
+      read_known_pipe[0] <= check && cfg_enable && !host_now[live_index];
       for (int s = 1; s < RSP_DELAY; s++) read_known_pipe[s] <= read_known_pipe[s-1] && cfg_enable;
     end
   end
@@ -387,11 +416,12 @@ module mlg_learn_presence_fv #(
     mem_rsp_corrected = fv_rsp_corrected;
     mem_rsp_uncorrectable = fv_rsp_uncorrectable;
     if (read_known_pipe[RSP_DELAY-1]) begin
-      mem_rsp_uncorrectable[0] = read_unc_pipe[RSP_DELAY-1];
+      mem_rsp_uncorrectable[fv_band] = read_unc_pipe[RSP_DELAY-1];
       if (!read_unc_pipe[RSP_DELAY-1]) begin
-        mem_rsp_data[63:0] = fv_rsp_data[63:0] | position_bits(arm_pos, cfg_kcode);
+        mem_rsp_data[fv_band*64+:64] = fv_rsp_data[fv_band*64+:64] |
+            position_bits(arm_pos, cfg_kcode);
       end else begin
-        mem_rsp_corrected[0] = 1'b0;
+        mem_rsp_corrected[fv_band] = 1'b0;
       end
     end
   end
@@ -406,7 +436,7 @@ module mlg_learn_presence_fv #(
 
   always_comb begin
     if (rst_n && cfg_enable && known_q && u_learn.lrn_state_r == ST_LOOKUP && u_learn.lrn_look_wait_r == '0) begin
-      assert (u_learn.lrn_present_s2[0] || u_learn.lrn_unc_s2[0]);
+      assert (u_learn.lrn_present_s2[fv_band] || u_learn.lrn_unc_s2[fv_band]);
     end
   end
 
@@ -415,11 +445,18 @@ module mlg_learn_presence_fv #(
   always_comb begin
     spec_present = 1'b1;
     for (int m = 0; m < 4; m++) begin
-      if (m <= cfg_kcode) spec_present = spec_present & mem_rsp_data[item_pos[m*6+:6]];
+      if (m <= cfg_kcode)
+        spec_present = spec_present & mem_rsp_data[64*int'(fv_band)+int'(item_pos[m*6+:6])];
     end
   end
 
-  always_comb if (rst_n) assert (u_learn.lrn_rsp_present[0] == spec_present);
+  always_comb if (rst_n) assert (u_learn.lrn_rsp_present[fv_band] == spec_present);
+
+  // Rows of the clear engine
+  logic [12:0] clear_engine_rows[NUM_BANKS];
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_clear_row
+    assign clear_engine_rows[b] = u_clear.g_bank[b].scb_row_r;
+  end
 
   // Induction helpers, which also hold as checks of the design
   logic [2:0] state;
@@ -436,7 +473,7 @@ module mlg_learn_presence_fv #(
   assign other_word = word_row(part_row, half_rows, !lrn_active_half, item_idx);
   assign clear_first = (13'(cfg_part_base) << 7) + (lrn_active_half ? 13'd0 : 13'(half_rows));
   assign clear_last = clear_first + 13'(half_rows) - 13'd1;
-  assign pending_active = u_learn.lrn_req_valid_r[0] && (u_learn.lrn_shadow_need_r[0] || !so);
+  assign pending_active = u_learn.lrn_req_valid_r[fv_band] && (u_learn.lrn_shadow_need_r[fv_band] || !so);
 
   logic running_q;
   always_ff @(posedge clk or negedge rst_n) begin
@@ -454,7 +491,7 @@ module mlg_learn_presence_fv #(
   // Accesses of bank 0 in flight, oldest last
   logic rmw_pipe[RSP_DELAY];
   always_ff @(posedge clk) begin
-    rmw_pipe[0] <= lrn_req_rmw[0];
+    rmw_pipe[0] <= lrn_req_rmw[fv_band];
     for (int s = 1; s < RSP_DELAY; s++) rmw_pipe[s] <= rmw_pipe[s-1];
   end
 
@@ -468,12 +505,12 @@ module mlg_learn_presence_fv #(
     flight_lookup = '0;
     lookup_before_insert = 1'b0;
     for (int s = 0; s < RSP_DELAY; s++) begin
-      if (grant_pipe[s][0]) begin
+      if (grant_pipe[s][fv_band]) begin
         flight_all = flight_all + 3'd1;
         if (rmw_pipe[s]) flight_insert = flight_insert + 3'd1;
         else flight_lookup = flight_lookup + 3'd1;
         for (int o = s + 1; o < RSP_DELAY; o++) begin
-          if (rmw_pipe[s] && grant_pipe[o][0] && !rmw_pipe[o]) lookup_before_insert = 1'b1;
+          if (rmw_pipe[s] && grant_pipe[o][fv_band] && !rmw_pipe[o]) lookup_before_insert = 1'b1;
         end
       end
     end
@@ -482,62 +519,64 @@ module mlg_learn_presence_fv #(
   always_comb begin
     if (rst_n && !fv_first) begin
       // Learning control counts what is in flight, and responses come in order
-      assert (u_learn.lrn_pend_cnt_r[1:0] == flight_all[1:0] && flight_all <= 3'd3);
-      assert (u_learn.lrn_ins_cnt_r[1:0] == flight_insert[1:0]);
+      assert (u_learn.lrn_pend_cnt_r[fv_band*2+:2] == flight_all[1:0] && flight_all <= 3'd3);
+      assert (u_learn.lrn_ins_cnt_r[fv_band*2+:2] == flight_insert[1:0]);
       assert (!lookup_before_insert);
       if (state == ST_LOOKUP) begin
         assert (flight_insert <= 3'd2);
-        if (u_learn.lrn_req_valid_r[0])
+        if (u_learn.lrn_req_valid_r[fv_band])
           assert (flight_lookup == 3'd0);
-          else assert (flight_lookup == {2'd0, u_learn.lrn_look_wait_r[0]});
+          else assert (flight_lookup == {2'd0, u_learn.lrn_look_wait_r[fv_band]});
       end else begin
-        assert (!u_learn.lrn_look_wait_r[0]);
+        assert (!u_learn.lrn_look_wait_r[fv_band]);
       end
       if (state == ST_INSERT) begin
         assert (flight_lookup == 3'd0);
-        assert (flight_insert + u_learn.lrn_req_valid_r[0] + u_learn.lrn_shadow_need_r[0] <= 3'd2);
+        assert (flight_insert + u_learn.lrn_req_valid_r[fv_band] + u_learn.lrn_shadow_need_r[fv_band] <= 3'd2);
       end
       if (state == ST_IDLE || state == ST_GATE)
         assert (flight_lookup == 3'd0 && flight_insert <= 3'd2);
 
-      if (running_q) assert (u_learn.lrn_band_en[0]);
+      if (running_q && cfg_now == cfg_q)
+        assert (u_learn.lrn_band_en[fv_band] == (4'(fv_band) < cfg_bands));
+      if (armed) assert (u_learn.lrn_band_en[fv_band]);
 
       // The checked lookup until its response is taken
       for (int s = 0; s < RSP_DELAY; s++) begin
         if (read_known_pipe[s]) begin
-          assert (grant_pipe[s][0] && !rmw_pipe[s] && state == ST_LOOKUP);
-          assert (!u_learn.lrn_req_valid_r[0] && u_learn.lrn_look_wait_r[0]);
+          assert (grant_pipe[s][fv_band] && !rmw_pipe[s] && state == ST_LOOKUP);
+          assert (!u_learn.lrn_req_valid_r[fv_band] && u_learn.lrn_look_wait_r[fv_band]);
           assert (same_positions(item_pos, arm_pos, cfg_kcode));
         end
       end
       if (known_q) assert (state == ST_LOOKUP || state == ST_INSERT);
       if (known_q && state == ST_LOOKUP) begin
-        assert (!u_learn.lrn_look_wait_r[0] && (u_learn.lrn_present_s2[0] || u_learn.lrn_unc_s2[0]));
+        assert (!u_learn.lrn_look_wait_r[fv_band] && (u_learn.lrn_present_s2[fv_band] || u_learn.lrn_unc_s2[fv_band]));
       end
       assert (state <= ST_DRAIN);
 
       // Requests of band 0 by state
       if (state != ST_LOOKUP && state != ST_INSERT) begin
-        assert (!u_learn.lrn_req_valid_r[0] && !u_learn.lrn_shadow_need_r[0]);
+        assert (!u_learn.lrn_req_valid_r[fv_band] && !u_learn.lrn_shadow_need_r[fv_band]);
       end
       if (state == ST_LOOKUP) begin
-        assert (!u_learn.lrn_shadow_need_r[0]);
-        if (u_learn.lrn_req_valid_r[0]) begin
-          assert (!lrn_req_rmw[0] && grant_row == lookup_word && u_learn.lrn_look_wait_r[0]);
+        assert (!u_learn.lrn_shadow_need_r[fv_band]);
+        if (u_learn.lrn_req_valid_r[fv_band]) begin
+          assert (!lrn_req_rmw[fv_band] && grant_row == lookup_word && u_learn.lrn_look_wait_r[fv_band]);
         end
       end
-      if (state == ST_INSERT && u_learn.lrn_req_valid_r[0]) begin
-        assert (lrn_req_rmw[0]);
-        if (u_learn.lrn_shadow_need_r[0])
-          assert (grant_row == lookup_word && so && !u_learn.lrn_present_s2[0]);
+      if (state == ST_INSERT && u_learn.lrn_req_valid_r[fv_band]) begin
+        assert (lrn_req_rmw[fv_band]);
+        if (u_learn.lrn_shadow_need_r[fv_band])
+          assert (grant_row == lookup_word && so && !u_learn.lrn_present_s2[fv_band]);
           else assert (grant_row == (so ? other_word : lookup_word));
-        if (!so) assert (!u_learn.lrn_present_s2[0]);
+        if (!so) assert (!u_learn.lrn_present_s2[fv_band]);
       end
-      if (u_learn.lrn_shadow_need_r[0]) assert (state == ST_INSERT);
-      if (lrn_insert) begin
-        assert (state == ST_INSERT && !u_learn.lrn_unc_s2[0]);
-        assert (u_learn.lrn_req_valid_r[0] == (!u_learn.lrn_present_s2[0] || so));
-        assert (u_learn.lrn_shadow_need_r[0] == (!u_learn.lrn_present_s2[0] && so));
+      if (u_learn.lrn_shadow_need_r[fv_band]) assert (state == ST_INSERT);
+      if (lrn_insert && u_learn.lrn_band_en[fv_band]) begin
+        assert (state == ST_INSERT && !u_learn.lrn_unc_s2[fv_band]);
+        assert (u_learn.lrn_req_valid_r[fv_band] == (!u_learn.lrn_present_s2[fv_band] || so));
+        assert (u_learn.lrn_shadow_need_r[fv_band] == (!u_learn.lrn_present_s2[fv_band] && so));
       end
 
       // Swaps happen between tiles, and never while a clear runs
@@ -552,9 +591,11 @@ module mlg_learn_presence_fv #(
       end
 
       // A running clear stays in the shadow half
-      if (u_clear.scb_active_r[0]) begin
-        assert (u_clear.scb_last_row_r == clear_last);
-        assert (u_clear.g_bank[0].scb_row_r >= clear_first && u_clear.g_bank[0].scb_row_r <= clear_last);
+      if (u_clear.scb_active_r != '0) assert (u_clear.scb_last_row_r == clear_last);
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (u_clear.scb_active_r[b]) begin
+          assert (clear_engine_rows[b] >= clear_first && clear_engine_rows[b] <= clear_last);
+        end
       end
 
       // No clear while shadow inserts run: a frame that starts them during a
@@ -573,8 +614,8 @@ module mlg_learn_presence_fv #(
       if (t1_pending) begin
         assert (armed && state == ST_INSERT && item_idx == arm_idx && item_pos == arm_pos);
         assert (so == arm_shadow && lrn_active_half == arm_half && arm_swaps == 2'd0 && !flip);
-        if (!pending_active) assert (set_q[0] || unc_q[0]);
-        if (so && !u_learn.lrn_req_valid_r[0]) assert (set_q[1] || unc_q[1]);
+        if (!pending_active) assert (set_q[0] || unc_q[0] || host_q[0]);
+        if (so && !u_learn.lrn_req_valid_r[fv_band]) assert (set_q[1] || unc_q[1] || host_q[1]);
       end
 
       // Indexes lie inside the half
@@ -586,8 +627,9 @@ module mlg_learn_presence_fv #(
         assert (active_word == word_row(part_row, half_rows, arm_half, arm_idx));
         assert (shadow_word == word_row(part_row, half_rows, !arm_half, arm_idx));
         if (arm_swaps != 2'd2) assert (half_q == (arm_half ^ arm_swaps[0]));
-        if (!t1_pending && arm_swaps == 2'd0) assert (set_q[0] || unc_q[0]);
-        if (!t1_pending && arm_shadow && arm_swaps != 2'd2) assert (set_q[1] || unc_q[1]);
+        if (!t1_pending && arm_swaps == 2'd0) assert (set_q[0] || unc_q[0] || host_q[0]);
+        if (!t1_pending && arm_shadow && arm_swaps != 2'd2)
+          assert (set_q[1] || unc_q[1] || host_q[1]);
         if (arm_shadow && arm_swaps == 2'd0 && !flip) begin
           assert (!scb_clear_busy && !u_learn.u_aging.lrn_clear_pend && !lrn_clear_start);
         end
@@ -597,15 +639,17 @@ module mlg_learn_presence_fv #(
     end
   end
 
-  // Reachability: a lookup of the shadow copy after a swap, one of an
-  // uncorrectable word, and a band found present after a swap
+  // Reachability: a lookup of the shadow copy after a swap in another band
+  // than 0, one of an uncorrectable word, one of a word the host replaced,
+  // and a band found present after a swap
   always_comb begin
     if (rst_n && check) begin
-      cover (swaps_now == 3'd1 && !unc_now[1]);
+      cover (swaps_now == 3'd1 && !unc_now[1] && fv_band != 3'd0);
       cover (swaps_now == 3'd0 && unc_now[0]);
+      cover (host_now[live_index]);
     end
     if (rst_n && cfg_enable && known_q && u_learn.lrn_state_r == ST_LOOKUP && u_learn.lrn_look_wait_r == '0) begin
-      cover (u_learn.lrn_present_s2[0] && arm_swaps == 2'd1);
+      cover (u_learn.lrn_present_s2[fv_band] && arm_swaps == 2'd1);
     end
   end
 

@@ -4,3 +4,4 @@ rtl/mlg_tmr_reg.v
 rtl/mlg_learn_aging.v
 rtl/mlg_learn.v
 dv/assert/mlg_learn_chk.sv
+dv/assert/mlg_formal_props_chk.sv

@@ -7,3 +7,4 @@ rtl/mlg_arbiter.v
 rtl/mlg_memory.v
 dv/assert/mlg_arbiter_chk.sv
 dv/assert/mlg_memory_chk.sv
+dv/assert/mlg_formal_props_chk.sv
