@@ -1022,8 +1022,7 @@ Expect Model::read_channel(int ch, uint32_t offset) const {
       if (c.trigger) e.value |= 16;
       if (c.clearing != Tri::No || !quiet_) e.mask &= ~32u;
       if (c.shadow_on) e.value |= 64;
-      // whether SHADOW_ON turns back on at the end marker or at the next frame's first tile is not specified
-      if ((c.frame_cfg.aging && c.holdoff == 0) != c.shadow_on) e.mask &= ~64u;
+      // SHADOW_ON changes only at a frame's first item, not at the end of the hold-off
       if (c.swap_pending) e.value |= 128;
       // whether a deferred swap shows as pending is not specified
       if (c.swap_deferred && !c.swap_pending) e.mask &= ~128u;

@@ -304,6 +304,76 @@ void test_aging() {
   check_no_errors(m, "aging");
 }
 
+void test_aging_abort() {
+  // partition of 1024 words and 32x32 frames: HOLD = 1
+  Model m(Build{1, 1024});
+  m.set_init_done(true);
+  uint64_t edge = 10;
+  m.apb_write(edge++, 0x108, 2 | (2 << 16), false);
+  m.apb_write(edge++, 0x10C, 0x000, false);
+  const uint32_t aging = 1 | 2 | 4;
+  uint32_t ctrl = aging;
+  m.apb_write(edge++, 0x100, ctrl, false);
+  auto pix = [](int x, int y) { return static_cast<uint16_t>((x * 13 + y * 29) & 0xFFF); };
+  auto frame = [&](bool swap, int abort_line) {
+    m.apb_write(edge++, 0x100, ctrl | (swap ? 8u : 0u), false);
+    if (abort_line < 0) {
+      feed_frame(m, 0, edge, 32, 32, pix);
+    } else {
+      for (int y = 0; y < abort_line; ++y)
+        for (int x = 0; x < 32; ++x) m.pixel(edge++, 0, pix(x, y), x == 0 && y == 0, x == 31, false);
+      m.pixel(edge++, 0, 0, false, true, false);
+    }
+    edge += 10;
+  };
+  auto half = [&]() { return m.trace(0).back().active_half; };
+  auto shadow = [&]() { return m.trace(0).back().shadow_on; };
+
+  // frame k aborted at line 20, k + 1 complete, k + 2 aborted
+  frame(false, -1);
+  frame(true, 20);
+  check(half() == 1 && !shadow(), "swap taken at an aborted frame");
+  frame(false, -1);
+  check(!shadow(), "aborted frame k does not end the hold-off");
+  frame(false, 20);
+  check(shadow(), "shadow inserts resume after the complete frame");
+
+  // aborts in a row keep the hold-off, and a request waits for it
+  frame(true, 20);
+  check(half() == 0 && !shadow(), "second swap at an aborted frame");
+  frame(true, 17);
+  check(half() == 0 && !shadow(), "request deferred at an aborted frame");
+  frame(false, 31);
+  check(half() == 0 && !shadow(), "still in hold-off after two aborts");
+  frame(false, -1);
+  check(half() == 0 && !shadow(), "hold-off ends with this complete frame");
+  frame(false, -1);
+  check(half() == 1 && !shadow(), "deferred swap taken after the complete frame");
+  m.quiesce(edge + 10);
+  check(m.apb_expect(0x1AC).value == (3u | (1u << 16)), "three swaps, one deferred");
+  edge += 20;
+
+  // PERIOD still counts aborted frames with a record
+  m.apb_write(edge++, 0x100, 0, false);
+  edge += 10;
+  ctrl = aging | (2u << 8);
+  m.apb_write(edge++, 0x100, ctrl, false);
+  edge += 4;
+  frame(false, 20);
+  frame(false, 20);
+  check(half() == 0 && !shadow(), "an aborted frame completes the period");
+  frame(false, 20);
+  frame(false, 20);
+  check(half() == 0 && !shadow(), "period due in a hold-off of aborted frames");
+  frame(false, -1);
+  check(half() == 0 && !shadow(), "deferred swap waits for the complete frame");
+  frame(false, -1);
+  check(half() == 1 && !shadow(), "deferred swap taken");
+  m.quiesce(edge + 10);
+  check(m.apb_expect(0x1AC).value == (5u | (2u << 16)), "five swaps, two deferred");
+  check_no_errors(m, "aging with aborts");
+}
+
 void test_registers() {
   Model m(Build{4, 4096});
   check(m.apb_expect(0x004).value == (4u | (12u << 8) | (1024u << 16)), "BUILD of the default build");
@@ -374,6 +444,7 @@ int main(int argc, char** argv) {
   test_ingest();
   test_learning();
   test_aging();
+  test_aging_abort();
   test_registers();
   if (failures) {
     std::printf("FAIL model_selftest: %d checks failed\n", failures);
