@@ -66,6 +66,10 @@ Units
      - ``mlg_host``
      - one
      - APB registers with TMR, AXI window, watchdogs, interrupts
+   * - Test wrapper
+     - ``mlg_wrapper`` with ``mlg_wrapper_wir``, ``mlg_wrapper_safe`` and ``mlg_wbr_cell``
+     - one, in ``mlg_top``
+     - WIR, WBY, boundary register, W_SAFE forcing
 
 RAMs, synchronizers and reset synchronizers sit behind ``mlg_ram_1p``, ``mlg_sync`` and ``mlg_reset_sync``, the only modules that name a macro or a synchronizer. The shared widths, codes and field positions are in ``rtl/include/mlg_params.vh`` and the register map in ``rtl/include/mlg_regs.vh``. Every unit includes them after its parameter list.
 
@@ -93,6 +97,9 @@ Interfaces between units
    * - ingest, telemetry
      - ``ing_frame_end``
      - Two cycles after the last or aborting pixel, only for frames with a record
+   * - telemetry, ingest
+     - ``tlm_frame_done``
+     - A summary was taken, so one frame fewer is in flight
    * - encoder, hasher
      - ``enc_out_*``: kind, signature, brightness, saturated count, tile column and row, frame settings, flags
      - Valid and ready
@@ -134,10 +141,27 @@ Telemetry
 
 The token decision of a frame is taken two cycles after ingest accepts the frame's last pixel. This is the only point where the channel's own pixel timing is known independently of memory arbitration, which is why a flooding channel cannot change whether another channel's summary is sent. The record arrives later from the scorer and is paired with its decision in frame order. Each channel has a one-packet buffer, and the downlink takes whole packets round-robin.
 
+Telemetry takes a record as soon as its decision is there, whether or not the buffer is free, so the downlink never backs up into the channel. A frame's marker in the encoder and its decision in telemetry therefore only wait for the frame's own last tiles, and normally the summary is gone before the next frame has its first tile row. Both queues hold four frames. As a guard against a channel that a slot table starves of memory slots, ingest counts the frames between their first complete tile row and the telemetry hand-over and drops a fifth at the end of its first tile row, before the encoder has any of it. The frame is counted as an overrun, and no record can ever be paired with another frame's decision.
+
 Host port
 ---------
 
-Every configuration field and every piece of persistent control state (channel enable and mode, active half, aging state, degraded and trigger state) sits in ``mlg_tmr_reg``: three copies, a majority vote, and a refresh that writes the voted value back every cycle. Each copy is its own preserved instance, because synthesis would otherwise merge three registers that always hold the same value. Geometry, seeds, partition, bands and k are locked while a channel is enabled or busy, so a running pipeline never sees them change.
+Every configuration field and every piece of persistent control state (channel enable and mode, active half, aging state, degraded and trigger state) sits in ``mlg_tmr_reg``: three copies, a majority vote, and a refresh that writes the voted value back every cycle. Each copy is its own preserved instance, because synthesis would otherwise merge three registers that always hold the same value. Learning control keeps all its aging state and the active half in one such register, so an upset anywhere in it is counted once in TMR_FIXES. Geometry, seeds, partition, bands and k are locked while a channel is enabled or busy, so a running pipeline never sees them change.
+
+Test wrapper
+------------
+
+``mlg_top`` places ``mlg_core`` inside the P1500 wrapper. Every functional bit passes one ``mlg_wbr_cell``, which holds a shift flip-flop that also captures, an update flip-flop, and a multiplexer that hands on either the functional value or the update stage. The cells form a single chain, generated over two vectors that pack the inputs and the outputs in the order of the specification (439 cells in the default build, 376 in the small one). ``mlg_wrapper_wir`` holds the WIR, WBY and the serial output, decodes the instruction and gates the three enables. All of this runs on ``wrck`` and is reset by ``wrstn`` alone, so a core reset never loses the instruction.
+
+The test instructions switch the cell multiplexers straight from the WIR. We do not synchronize these selects, because in WS_EXTEST, WS_INTEST_RING and W_CLAMP the controller stops ``clk`` and pulses it once per update, so there is nothing for a synchronizer to resolve. The core has seen test values by then anyway and must be reset before functional use.
+
+W_SAFE is different, because it has to work with ``clk`` running under traffic. ``mlg_wrapper_safe`` passes its select through ``mlg_sync`` and drives one force signal that gates every valid and ready line on both sides of the wrapper. At any ``clk`` edge a handshake is therefore either allowed on both sides or on neither, and the AXI master and the core never disagree about a beat. The forcing sits on the core side of the cells, so in WS_INTEST_RING an output cell captures what the pins would show.
+
+APB has no valid and ready pair that could simply be cut. ``mlg_wrapper_safe`` keeps a flag that is set while the core has an access open (from the cycle in which it sees PSEL until PREADY in the access phase), and holds APB only while the flag is clear. When W_SAFE ends the hold drops at once, and for one cycle PENABLE is masked towards the core and PREADY towards the pins. A host that has been waiting in its access phase thus gives the core a proper setup phase followed by the access phase, and a write lands exactly once. For example, a write started two cycles after W_SAFE took effect completes at the second edge after W_SAFE ends.
+
+The W_SAFE synchronizer is set by ``rst_n`` rather than cleared. A core reset therefore turns the forcing on until the second edge after ``rst_n`` rises, when the core's own reset synchronizer lets the core go, and the two synchronizers may resolve a late release one edge apart without opening a gap. Outside W_SAFE nothing of this shows at the pins, because the core holds all its valid and ready outputs low in reset. The same mechanism gives an APB access that was open at the core when the reset came a fresh setup phase afterwards. ``wrstn`` does not touch the synchronizer: it only returns the WIR to WS_BYPASS, and the forcing then ends through the two ``clk`` edges like any instruction change, never in the middle of a cycle.
+
+The paths from the ``wrck`` flip-flops into the ``clk`` domain and back (WIR to the cell multiplexers, update stages to the core, core outputs to the capture) are test-mode paths: they are static while ``clk`` runs freely and are used only with ``clk`` stopped. The only crossing in functional operation is the W_SAFE select into ``mlg_sync``. The constraints can therefore treat ``wrck`` and ``clk`` as asynchronous clock groups.
 
 Timing
 ------

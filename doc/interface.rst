@@ -148,7 +148,7 @@ Ports
 Clocks and resets
 -----------------
 
-``clk`` runs the whole core. The wrapper runs on ``wrck``. ``rst_n`` resets the whole core and leaves the wrapper alone. ``wrstn`` resets the wrapper and leaves the core running.
+``clk`` runs the whole core. The wrapper runs on ``wrck``. ``rst_n`` resets the whole core and leaves the wrapper alone. ``wrstn`` resets the wrapper and leaves the core running. How each reset alone meets the wrapper's instructions, W_SAFE among them, is given under Wrapper reset in the Test wrapper section.
 
 While the core is in reset, every valid and ready output of the core is low (``pix_tready``, ``tlm_tvalid``, ``apb_pready``, and every AXI valid and ready), so no port accepts a transfer, and both interrupts are low. The release of ``rst_n`` is synchronized with two flip-flops, so the core leaves reset at the second rising edge of ``clk`` after ``rst_n`` rises. After that the ports behave as follows.
 
@@ -196,7 +196,7 @@ Inside a frame every pixel is checked. The first matching row of this table deci
 
 A first pixel with SOF is checked by the same table, so a frame can fail on its first pixel. A pixel that matches no row is passed on. The pixel at (W - 1, H - 1) with EOL and EOF ends the frame, and ingest returns to idle. Every error increments its own counter (ERR_LINE, ERR_FRAME, ERR_EOF) and sets the MALFORMED cause. The pixel that causes an abort is not used.
 
-A frame has a record once its first tile row is complete, that is once pixel (W - 1, 15) has been accepted. A frame aborted before then leaves no trace beyond its error count: no tiles, no record, no token decision and no packet. An aborted frame with a record keeps the tiles of its complete tile rows, its partial tile row is discarded, and it still sends a summary with the aborted flag set. This keeps summaries at least 16 lines apart, so a camera that sends frame starts far too often cannot produce more summaries than the pipeline can queue.
+A frame has a record once its first tile row is complete, that is once pixel (W - 1, 15) has been accepted. A frame aborted before then leaves no trace beyond its error count: no tiles, no record, no token decision and no packet. An aborted frame with a record keeps the tiles of its complete tile rows, its partial tile row is discarded, and it still sends a summary with the aborted flag set. This keeps summaries at least 16 lines apart, so a camera that sends frame starts far too often cannot produce more summaries than the pipeline can queue. A frame can also be dropped at pixel (W - 1, 15) instead of getting its record, when four earlier frames of the channel are still in flight (see Frames in flight).
 
 When the watchdog fires in the same cycle in which a pixel arrives, the watchdog abort comes first and the pixel is handled as if ingest were dropping: a pixel with SOF starts a new frame without a SOF_IN_FRAME error, and any other pixel is discarded.
 
@@ -293,14 +293,18 @@ The tile-to-score latency runs from the cycle in which the hasher accepts the ti
 Aging
 ~~~~~
 
-With CTRL.AGING set, the active and shadow filters swap at a frame boundary of the tile stream, between the last tile of one frame and the first tile of the next. A swap is due when CTRL.SWAP was written before the frame's start was sampled, or when CTRL.PERIOD is not zero and PERIOD frames have ended since the last swap. A swap is taken as follows.
+With CTRL.AGING set, the active and shadow filters swap at a frame boundary of the tile stream, between the last tile of one frame and the first tile of the next. A swap is due when CTRL.SWAP was written before the frame's start was sampled, or when CTRL.PERIOD is not zero and PERIOD frames have ended since the last swap. A SWAP write that completes at the same edge at which ingest accepts the frame's first pixel is sampled by the next frame, not by that one. A swap is taken as follows.
 
 1. Learning control waits until the inserts of the old frame have landed.
 2. The shadow becomes active, and the old active half becomes the shadow and is cleared by the channel's clear engine.
-3. Shadow inserts stay off for the next HOLD frames, with HOLD = max(1, ceil(P / (W * H))). The clear engine's guaranteed rate is one write per 16 cycles per bank and a half has P / 16 words per bank, so the clear lands within P cycles, and HOLD frames at one pixel per cycle last at least that long. Nothing waits for the clear, and other channels' clears cannot change what this channel does.
+3. Shadow inserts stay off until HOLD frames have ended without an abort, with HOLD = max(1, ceil(P / (W * H))). The clear engine's guaranteed rate is one write per 16 cycles per bank and a half has P / 16 words per bank, so the clear lands within P cycles, and HOLD complete frames at one pixel per cycle last at least that long. Nothing waits for the clear, and other channels' clears cannot change what this channel does.
 4. A swap that is due during the hold-off, or while a clear of the channel still runs, is deferred to the next frame boundary at which it can be taken. AGING.DEFERRED counts each deferred swap once, however many boundaries it waits.
 
-The frame in which the swap is taken is the first frame of the hold-off, and STATUS.SHADOW_ON rises when the first item of the frame after the hold-off reaches learning control. A SWAP request sampled by a frame whose AGING setting is off is discarded, while a swap already deferred stays pending. Aborted frames count as whole frames for the hold-off and for PERIOD. The swap and hold-off decisions are taken when the frame's first item (tile or marker) reaches learning control. A taken swap completes even if the channel is disabled while it waits for the old frame's inserts to land.
+At most one swap is pending in learning control. A SWAP request or a PERIOD count that falls due while a swap is deferred joins that swap, so one swap is taken and AGING.DEFERRED does not count again. For example, with a hold-off of four frames, SWAP requests sampled by each of the three frames that follow the frame of a swap give one deferral, and the next swap is taken at the fourth frame after the frame of the first swap, once the clear has landed.
+
+The frame in which the swap is taken is the first frame of the hold-off, and STATUS.SHADOW_ON rises when the first item of the frame after the hold-off reaches learning control. A frame that is aborted, for any reason, does not count towards HOLD, because it can end long before W * H cycles have passed. A camera that keeps aborting frames therefore keeps shadow inserts off, and they resume at the first item of the frame that follows the HOLD-th complete frame. For example, with HOLD = 1, a swap taken at frame k and frame k aborted at line 20, frame k + 1 complete and frame k + 2 aborted, shadow inserts resume at frame k + 2. A SWAP request sampled by a frame whose AGING setting is off is discarded, while a swap already deferred stays pending. Aborted frames with a record count as whole frames for PERIOD. The swap and hold-off decisions are taken when the frame's first item (tile or marker) reaches learning control. A request sampled by a frame that leaves no item there (a frame aborted before its first tile row is complete, a frame dropped at the limit of frames in flight, or a frame dropped by a disable before its first item reached learning control) is discarded with that frame.
+
+Disable and enable. A taken swap completes even if the channel is disabled while it waits for the old frame's inserts to land. Disabling a channel ends its hold-off, because the channel cannot be enabled again before its clear has landed. The first frame after the channel is enabled again therefore has shadow inserts if its AGING setting is on and no swap is taken at it, and STATUS.SHADOW_ON follows at that frame's first item. A deferred swap stays pending across the disable, as does a SWAP request that no frame has sampled, and it is taken at the first frame boundary after the enable whose frame has AGING set. The active half and the count of frames for PERIOD are kept. A frame dropped by the disable does not count for PERIOD.
 
 If the clear has still not landed when shadow inserts resume, which needs a slot table that gives the channel less than the default supply, the first tile of that frame waits for it. A signature inserted during the hold-off lives until the next swap, and one inserted later lives until the swap after that. This is what "live" means in the no-false-absence property.
 
@@ -357,7 +361,7 @@ Every grant is decided in the cycle before it, from the requests present in that
 
 A channel whose request is refused at its own slot because its word is in the interlock table holds that word. No scrub RMW or host write to it is granted until the channel's request has been granted or dropped. Without this rule a scrub RMW granted between two of the channel's slots could refuse it again.
 
-Service bound. Let G be the largest distance in slots between consecutive slots of a channel in the table (G = 6 in the reset table). A channel's request at the head of its queue for a bank is granted within 2G + 1 cycles, counting the cycle of the grant, if its word is not in the interlock table at its own slot, and within 4G + 1 cycles otherwise. The extra cycle is that of a request raised in the read cycle of its own slot, which the decision for that slot has not seen. This holds for any table with G of at least 2, and the reset table gives 13 and 25 cycles. Scrubber and host requests are served within the same bounds, with G taken over their own slots (21 and 41 cycles with the reset table), as long as no channel writes the same word in the slots before theirs. When a channel does, they wait for its write and for the channel's hold, which the memory testbench has seen stretch the wait to 46 cycles for the scrubber and 87 for the host.
+Service bound. Let G be the largest distance in slots between consecutive slots of a channel in the table (G = 6 in the reset table). A channel's request at the head of its queue for a bank is granted within 2G + 1 cycles, counting the cycle of the grant, if its word is not in the interlock table at its own slot, and within 4G + 1 cycles otherwise. The extra cycle is that of a request raised in the read cycle of its own slot, which the decision for that slot has not seen. The reset table gives 13 and 25 cycles. The bound needs every owner's slots to be at least three slots apart, as they are in the reset table, because an entry stays in the interlock table for about three slots: when one owner has two slots closer together, a single entry can refuse it at both, and the wait can exceed 4G + 1. Scrubber and host requests are served within the same bounds, with G taken over their own slots (21 and 41 cycles with the reset table), as long as no channel request of any kind is for the same word in the slots before theirs and, for the host, the scrubber reads that word at most once while the host waits. When a channel does, they wait for its write and for the channel's hold, which the memory testbench has seen stretch the wait to 46 cycles for the scrubber and 87 for the host.
 
 Ordering rules
 ~~~~~~~~~~~~~~
@@ -487,6 +491,17 @@ When the scorer closes the frame, the summary is handled in frame order. A drop 
 
 The downlink sends whole packets from the channel buffers round-robin, never interleaved and never truncated. While a channel is disabled, its decisions and records are discarded without any count or frame number, and a packet already in its buffer is still sent.
 
+Frames in flight
+~~~~~~~~~~~~~~~~
+
+A frame is in flight from the cycle in which ingest accepts its pixel (W - 1, 15), which gives it a record, until telemetry takes its summary from the scorer. Each frame in flight holds at most one entry in each of two queues of four entries. The encoder's marker queue holds the frame's end or abort marker until the marker leaves the encoder, and the channel's decision queue in telemetry holds the frame's send decision until the summary is taken.
+
+In normal operation a frame's summary is taken before the next frame of the channel gets its record, so at most one frame is in flight. The next frame needs 16 lines of W pixels of its own before it has a record, which take at least 16 * W = 256 * (W / 16) cycles, 256 cycles for the smallest frame. The summary of a frame is taken at most 256 * (W / 16 - 1) + D cycles after its last pixel. Its last tile row is ready at the last pixel, pacing releases the row's last tile 256 * (W / 16 - 1) cycles later, and D covers the projection of that tile, its tile-to-score latency of at most 64 cycles and the end marker's way to telemetry. D stays well below 256 cycles as long as learning control takes less than 256 cycles per tile, so that tiles never queue behind each other. Any slot table with G of at most 6 (see Memory access and ordering) guarantees this: a tile needs at most three accesses per bank in turn, a lookup and two inserts, each granted within 4G + 1 = 25 cycles, and such a table gives the channel at least the three slots of the default supply, so no tile waits for a clear.
+
+Telemetry never holds the scorer back for the downlink. With ``tlm_tready`` low, summaries are still taken as they come and dropped as backpressure drops, so a stalled downlink cannot fill either queue, however long it lasts.
+
+Only a long stall of learning control can hold summaries back, such as a tile that waits for a clear (see Aging) or a channel that a slot table starves of memory slots. To keep both queues within their depth in that case too, ingest limits the frames in flight to four. When ingest accepts pixel (W - 1, 15) of a frame while four frames of the channel are in flight, it drops the frame there. The pixel is not used, the frame gets no record (no tiles, marker, token decision, summary or packet), ingest drops pixels up to the next SOF, ERR_PIPE.OVERRUN counts the frame and the OVERRUN cause is set. No frame error is counted. A summary taken by telemetry in an earlier cycle than the one in which the pixel is accepted no longer counts. The count restarts at zero when the channel is disabled. A disable also empties the channel's marker queue and decision queue, and records that reach telemetry while the channel is disabled are taken and dropped, so no summary of a frame from before the disable is paired with a later decision. The watchdog only aborts the frame in ingest, so every frame in flight still sends its summary and leaves the count as usual. Neither queue can overflow, so no summary is lost or paired with another frame's decision. Whether the limit is reached depends on memory timing, and with a slot table of G at most 6 it is never reached.
+
 Packet format
 ~~~~~~~~~~~~~
 
@@ -523,6 +538,7 @@ A packet is 104 bytes (26 words), sent in byte order with byte 0 in ``tlm_tdata[
      - Top-16 entries, 4 bytes each: score in bits 7:4 and brightness in bits 3:0, then valid in bit 7, then tile column, then tile row
 
 The sequence count counts the packets of the channel built before this one, modulo 16,384. Unused top-16 entries are zero. The degraded flag is the channel's DEGRADED state when the packet is built. The watchdog and overrun flags say why the frame was aborted, and the trigger flag is the trigger state after the frame.
+
 Registers
 ---------
 
@@ -809,7 +825,7 @@ Channel block
      - OVERRUN (15:0), WATCHDOG (31:16)
      - RC
      - 0
-     - Encoder overruns, watchdog aborts
+     - Overruns (encoder overruns and frames dropped at the limit of frames in flight), watchdog aborts
    * - 0x90
      - FRAMES
      - RECORDS (15:0), ABORTED (31:16)
@@ -874,7 +890,7 @@ Interrupts
    * - 0
      - MALFORMED: any malformed frame on any channel
    * - 1
-     - OVERRUN: an encoder overrun
+     - OVERRUN: an encoder overrun, or a frame dropped at the limit of frames in flight
    * - 2
      - CORRECTED: a single-bit error found by any reader
    * - 3
@@ -909,7 +925,46 @@ Host accesses use only the host's slots in each bank, at most two of every sixte
 Test wrapper
 ------------
 
-The test wrapper follows the IEEE P1500 serial wrapper architecture (IEEE P1500 Architecture Task Force, "Wrapper Architecture & Instructions"). It has a 3-bit wrapper instruction register (WIR), a one-bit bypass register (WBY) and a wrapper boundary register (WBR) with a cell on every functional input and output bit of ``mlg_core``. Clocks, resets and the wrapper's own pins have no cell. Each cell has shift, capture and update stages.
+The test wrapper follows the IEEE P1500 serial wrapper architecture (IEEE P1500 Architecture Task Force, "Wrapper Architecture & Instructions"). It has a 3-bit wrapper instruction register (WIR), a one-bit bypass register (WBY) and a wrapper boundary register (WBR) with one cell on every functional input and output bit of ``mlg_core``. Clocks, resets and the wrapper's own pins have no cell. Each cell has a shift stage, which also captures, and an update stage.
+
+Serial port
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pin
+     - Dir
+     - Description
+   * - ``wrck``
+     - in
+     - Wrapper clock, 25 MHz
+   * - ``wrstn``
+     - in
+     - Wrapper reset, active low, asynchronous
+   * - ``wsi``
+     - in
+     - Serial input
+   * - ``wso``
+     - out
+     - Serial output, changes on the falling edge of ``wrck``
+   * - ``selectwir``
+     - in
+     - High selects the WIR, low the register chosen by the instruction
+   * - ``capturewr``, ``shiftwr``, ``updatewr``
+     - in
+     - Capture, shift and update enables
+
+The wrapper acts only on the rising edge of ``wrck``, with the enables and ``wsi`` sampled there. The selected register is the WIR while ``selectwir`` is high, and otherwise the WBR or WBY as the instruction table gives. At one rising edge:
+
+* with ``shiftwr`` high, the shift stages of the selected register move one place towards ``wso`` and the stage nearest ``wsi`` takes ``wsi``,
+* otherwise, with ``capturewr`` high, the shift stages of the selected register capture (see below),
+* with ``updatewr`` high, the update stages of the selected register take the shift stages as they were before the edge, whatever the other two enables do.
+
+At every falling edge of ``wrck``, ``wso`` takes the last shift stage of the register selected at that moment. The controller therefore reads the bit that leaves with a shift at the rising edge of that shift, and the register must already be selected in the cycle before the first shift (normally the capture cycle). The WIR shifts its opcode in bit 0 first (``wsi`` enters at bit 2, and bit 0 is next to ``wso``), and its capture loads the current instruction, so the instruction can be read back. WBY captures zero. The new instruction takes effect at the update edge.
+
+Instructions
+~~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -925,15 +980,15 @@ The test wrapper follows the IEEE P1500 serial wrapper architecture (IEEE P1500 
    * - WS_EXTEST
      - 001
      - WBR
-     - Outputs driven from the update stages, inputs captured at the pins
+     - Output pins driven from the update stages, input pins captured
    * - WS_PRELOAD
      - 010
      - WBR
-     - Shift and update without leaving functional mode
+     - Shift and update in functional mode, nothing captured
    * - W_CLAMP
      - 011
      - WBY
-     - Outputs held at the preloaded update values
+     - Output pins held at the update stages loaded before
    * - W_SAFE
      - 100
      - WBY
@@ -943,10 +998,92 @@ The test wrapper follows the IEEE P1500 serial wrapper architecture (IEEE P1500 
      - WBR
      - Core inputs driven from the update stages, core outputs captured
 
-Opcodes 110 and 111 act as WS_BYPASS.
+Opcodes 110 and 111 act exactly as WS_BYPASS.
 
-The WBR cell order from ``wsi`` to ``wso`` is the ``mlg_core`` port order of the Ports table: inputs first, then outputs, each bus from bit 0 upwards.
+In WS_EXTEST and WS_INTEST_RING every cell captures: an input cell takes its pin, and an output cell takes the value that the core drives. In WS_PRELOAD the WBR shifts and updates but ``capturewr`` leaves it unchanged, because the functional values are not stable with respect to ``wrck``. The update stages are written only in the three instructions that select the WBR, and in every other instruction they keep their values. That is how W_CLAMP gets its output values: the controller loads them with WS_PRELOAD (or WS_EXTEST) and then selects W_CLAMP.
 
-W_SAFE drives every valid and ready output (``pix_tready``, ``tlm_tvalid``, ``axi_awready``, ``axi_wready``, ``axi_bvalid``, ``axi_arready``, ``axi_rvalid``) and both interrupts to zero at the pins, and drives the core's view of every valid and ready input (``pix_tvalid``, ``tlm_tready``, ``axi_awvalid``, ``axi_wvalid``, ``axi_bready``, ``axi_arvalid``, ``axi_rready``) to zero, so no transfer can complete on either side. The mode select of these forcing multiplexers is synchronized into the ``clk`` domain, so both sides of a handshake switch on the same clock edge, and entering or leaving W_SAFE loses or duplicates no transfer. APB is forced only between accesses: forcing ``apb_pready`` low at the pins and ``apb_psel`` and ``apb_penable`` low inside starts after an access in progress has completed. An access that the host starts while W_SAFE holds it is not lost when W_SAFE ends: the forcing ends at once, the core sees a fresh setup phase and then the access phase, and its ``apb_pready`` reaches the pins.
+The output pins come from the update stages of the output cells in WS_EXTEST and W_CLAMP, and the core's inputs come from the update stages of the input cells in WS_INTEST_RING. In all other cases a cell passes its functional value, and in WS_EXTEST and W_CLAMP the core sees its input pins. These selects act directly from the instruction, at the update edge of the WIR. They are static test-mode paths, so the controller keeps ``clk`` stopped while it changes the WIR or the WBR in these instructions.
 
-In WS_EXTEST, WS_INTEST_RING and W_CLAMP the core clock is controlled by the test controller, which applies one ``clk`` pulse per update. The core must be reset before it returns to functional use. ``wrstn`` resets the WIR to WS_BYPASS and clears the WBR. If the wrapper was in a test instruction, the core returns to functional mode through the synchronized select.
+Boundary register order
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The WBR cell order from ``wsi`` to ``wso`` is the ``mlg_core`` port order of the Ports table: inputs first, then outputs, each bus from bit 0 upwards. Cell 0, next to ``wsi``, holds ``pix_tdata[0]``, and the last cell, next to ``wso``, holds ``irq_event``. A full load therefore shifts the bit for ``irq_event`` first. The WBR has 21N + 355 cells, 20N + 203 for inputs and N + 152 for outputs: 439 in the default build and 376 in the small build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - First cell, default
+     - First cell, small
+   * - ``pix_tdata``, ``pix_tuser``, ``pix_tlast``, ``pix_tvalid``
+     - 0, 64, 72, 76
+     - 0, 16, 18, 19
+   * - ``tlm_tready``
+     - 80
+     - 20
+   * - ``apb_paddr``, ``apb_psel``, ``apb_penable``, ``apb_pwrite``
+     - 81, 93, 94, 95
+     - 21, 33, 34, 35
+   * - ``apb_pwdata``, ``apb_pstrb``, ``apb_pprot``
+     - 96, 128, 132
+     - 36, 68, 72
+   * - ``axi_awid``, ``axi_awaddr``, ``axi_awlen``, ``axi_awsize``, ``axi_awburst``, ``axi_awvalid``
+     - 135, 139, 157, 165, 168, 170
+     - 75, 79, 97, 105, 108, 110
+   * - ``axi_wdata``, ``axi_wstrb``, ``axi_wlast``, ``axi_wvalid``
+     - 171, 235, 243, 244
+     - 111, 175, 183, 184
+   * - ``axi_bready``
+     - 245
+     - 185
+   * - ``axi_arid``, ``axi_araddr``, ``axi_arlen``, ``axi_arsize``, ``axi_arburst``, ``axi_arvalid``
+     - 246, 250, 268, 276, 279, 281
+     - 186, 190, 208, 216, 219, 221
+   * - ``axi_rready``
+     - 282
+     - 222
+   * - ``pix_tready``
+     - 283
+     - 223
+   * - ``tlm_tdata``, ``tlm_tlast``, ``tlm_tvalid``
+     - 287, 319, 320
+     - 224, 256, 257
+   * - ``apb_prdata``, ``apb_pready``, ``apb_pslverr``
+     - 321, 353, 354
+     - 258, 290, 291
+   * - ``axi_awready``, ``axi_wready``
+     - 355, 356
+     - 292, 293
+   * - ``axi_bid``, ``axi_bresp``, ``axi_bvalid``
+     - 357, 361, 363
+     - 294, 298, 300
+   * - ``axi_arready``
+     - 364
+     - 301
+   * - ``axi_rid``, ``axi_rdata``, ``axi_rresp``, ``axi_rlast``, ``axi_rvalid``
+     - 365, 369, 433, 435, 436
+     - 302, 306, 370, 372, 373
+   * - ``irq_error``, ``irq_event``
+     - 437, 438
+     - 374, 375
+
+W_SAFE
+~~~~~~
+
+W_SAFE drives every valid and ready output (``pix_tready``, ``tlm_tvalid``, ``axi_awready``, ``axi_wready``, ``axi_bvalid``, ``axi_arready``, ``axi_rvalid``) and both interrupts to zero at the pins, and drives the core's view of every valid and ready input (``pix_tvalid``, ``tlm_tready``, ``axi_awvalid``, ``axi_wvalid``, ``axi_bready``, ``axi_arvalid``, ``axi_rready``) to zero, so no transfer can complete on either side. Data, ID, response and last signals are not forced: ``tlm_tdata``, ``tlm_tlast``, ``apb_prdata``, ``apb_pslverr`` and the AXI outputs other than valid and ready show what the core drives, and the core sees the other input pins.
+
+The W_SAFE select is a flip-flop of its own in the ``wrck`` domain, loaded at the WIR update edge, so that no decode of several instruction bits can glitch into the ``clk`` domain. It passes a two-flop synchronizer into the ``clk`` domain, and the forcing of both sides of every handshake switches on the same edge, so entering or leaving W_SAFE loses or duplicates no transfer. The select is sampled at the first rising edge of ``clk`` after the ``wrck`` edge that updates the WIR, and the forcing changes just after the second. On entry, a handshake can still complete at that second edge and none completes at a later one. On exit, handshakes can complete again from the third edge. When the two clock edges are too close to resolve, all of this comes one ``clk`` edge later, so tests accept both. ``clk`` must run for W_SAFE to take effect.
+
+APB is held only between accesses. An access is open in the core from the edge at which the core sees ``apb_psel`` high until the edge at which it completes. Once W_SAFE is in force, the hold starts in the first cycle in which no access is open, so an access in progress completes first. While APB is held, the core sees ``apb_psel`` and ``apb_penable`` low and ``apb_pready`` is low at the pins. The hold ends at the edge at which W_SAFE ends. In the cycle after that edge the core sees ``apb_psel`` from the pin with ``apb_penable`` low, a fresh setup phase, while ``apb_pready`` stays low at the pins, and from the next cycle both sides pass as they are. An access that the host started while APB was held therefore completes at the second edge after the hold ends, with ``apb_pready`` at the pins, and a write is performed exactly once.
+
+Test instructions and the core clock
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In WS_EXTEST, WS_INTEST_RING and W_CLAMP the core clock is controlled by the test controller, which applies one ``clk`` pulse per update of the WBR, after the update, with ``capturewr`` following the pulse. For example, one WS_INTEST_RING step shifts the core inputs in, updates, pulses ``clk`` once, captures the core outputs and shifts them out while shifting the next inputs in. The W_SAFE forcing is not in force in these instructions, except for the first two ``clk`` pulses after W_SAFE was the instruction or after ``rst_n`` rises (see Wrapper reset). The core has seen test values in these instructions, so it must be reset with ``rst_n`` before it returns to functional use.
+
+Wrapper reset
+~~~~~~~~~~~~~
+
+``wrstn`` low clears the WIR (to WS_BYPASS), WBY, every shift and update stage of the WBR, and ``wso``, and the wrapper ignores its enables until ``wrstn`` rises. The core keeps running. In WS_BYPASS and WS_PRELOAD this changes nothing at the functional ports. From W_SAFE the forcing ends through the synchronizer exactly as after a WIR update, counting from the fall of ``wrstn``, with the APB replay above. From a test instruction the pins and the core's inputs return to their functional values at once, and the core must be reset before functional use.
+
+``rst_n`` alone leaves the WIR, WBY and WBR as they are. It sets the W_SAFE synchronizer, so the W_SAFE forcing is in force while ``rst_n`` is low and up to the second rising edge of ``clk`` after it rises, the edge at which the core leaves reset, and from then on it follows the instruction again. Outside W_SAFE this cannot be seen at the pins, because the core drives every valid and ready output low in reset and its inputs are ignored. In W_SAFE the forcing holds through the core reset without a gap. APB follows the same rule: the hold ends at edge 2 and the core then sees a fresh setup phase, so an access that the host holds through a core reset completes at edge 4 outside W_SAFE, as specified under Clocks and resets, and only after W_SAFE ends in W_SAFE.
