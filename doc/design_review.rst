@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before any RTL was written, by reviewers who saw only the requirements and the plan. They worked concrete cases through it and reported the faults they could show. A second review of the plan followed (cases S1 to S5). Every finding below was accepted and the specification carries the fix. The last column names the test or run that covers the case, or says that it is still planned. Planned tests are also listed in the known issues.
+The architecture was reviewed before any RTL was written, by reviewers who saw only the requirements and the plan. They worked concrete cases through it and reported the faults they could show. A second review of the plan followed (cases S1 to S5), and a third reviewed the later changes to it: the limit of frames in flight, aging across disable and enable, and the test wrapper as specified (cases V1 to V7). Every finding of the first two reviews was accepted and the specification carries the fix. For the third, the fix column says what was done or why nothing was. The last column names the test or run that covers the case, or says that it is still planned. Planned tests are also listed in the known issues.
 
 .. list-table::
    :header-rows: 1
@@ -16,37 +16,37 @@ The architecture was reviewed before any RTL was written, by reviewers who saw o
      - After a swap the old half takes thousands of cycles to clear. Shadow inserts waiting for it block the next tile's lookups, the encoder overruns and the latency bound fails.
      - Serious
      - No shadow inserts during the hold-off after a swap, so nothing waits. The encoder aborts and counts an overrun instead of overwriting.
-     - Overrun: encoder unit test. Swaps, hold-off and deferrals against the model: ``aging`` top-level test. Aging under full-rate input on four channels: planned.
+     - Overrun: encoder unit test. Swaps, hold-off and deferrals against the model: ``aging`` top-level test. Aging under full-rate input on four channels: ``aging_full_rate``.
    * - R2
      - A RMW granted two cycles after a host write to the same word reads the old value and writes it back, losing the host write. A scrub write-back can likewise undo a clear.
      - Serious
      - Every granted write stays in the bank's interlock table until it lands.
-     - Bank ordering model (``make model``), memory unit test replaying its cases, ``axi_insert_race`` top-level test (both orders seen).
+     - Bank ordering model (``make model``), memory unit test replaying its cases, ``axi_insert_race`` top-level test (both orders seen), ``mlg_memory_order`` proof.
    * - R3
      - A disabled channel's clear engine or queued requests land in the range that is then given to another channel.
      - Serious
      - Disable drops ungranted requests and drains granted ones. The channel stays busy and locked until its accesses and any running clear have landed.
-     - Register lock tests in the host unit test. ``mlg_learn_contain`` formal proof, which includes disabling at any time. Top-level hand-over test: planned.
+     - Register lock tests in the host unit test. ``mlg_learn_contain`` and ``mlg_clear_contain`` formal proofs, which include disabling at any time and a partition that moves. ``handover`` top-level test (disable during the clear after a swap, range handed over, re-enable refused until the clear lands, whole SRAM compared with the model).
    * - R4
      - With swaps every frame on short frames, a swap is taken while the previous clear still runs, and a half full of stale bits becomes active.
      - Serious
      - A swap is never taken during the hold-off or while a clear runs. It is deferred and counted.
-     - Learning control unit test (swaps every frame, deferrals while a clear runs), ``aging`` top-level test.
+     - Learning control unit test (swaps every frame, deferrals while a clear runs), ``aging`` and ``swap_points`` top-level tests.
    * - R5
      - W_SAFE did not force the AXI channels, so the host could see a handshake that the core never saw, or the reverse, and deadlock.
      - Serious
      - W_SAFE forces every valid and ready of all AXI channels, the pixel streams and the downlink at the pins and inside, switching on one ``clk`` edge.
-     - Planned with the wrapper.
+     - ``tb_wrapper`` (W_SAFE entered and left 60 times under random traffic on every stream), the checker's ``a_fire_both_sides``, and ``wrapper_safe`` (about 330 entries and exits under full traffic, with transfers waiting on every channel at entry and exit, everything compared with the model).
    * - R6
      - Token decisions taken when the scorer finished a frame depended on memory arbitration, so one channel's traffic could decide another's packets.
      - Serious
      - The decision is taken two cycles after the frame's last pixel, from the channel's own pixel timing.
-     - Telemetry unit test (token arithmetic), ``token_exact`` and ``isolation`` top-level tests (decisions equal to the model's while channel 0 floods).
+     - Telemetry unit test (token arithmetic), ``token_exact`` and ``isolation`` top-level tests (decisions equal to the model's while channel 0 floods), ``isolation_differential`` (channels 1 to 3 identical with channel 0 idle and faulty).
    * - R7
      - Read literally, "a RMW that changes nothing writes nothing" stops every scrub write-back of a corrected word.
      - Minor
      - A RMW writes back when it corrected a bit or set a new one.
-     - Memory unit test (single-bit errors found by the scrubber and by an insert are repaired).
+     - Memory unit test (single-bit errors found by the scrubber and by an insert are repaired), ``rmw_upset`` top-level test.
    * - R8
      - Which reader first finds a single-bit error depends on timing, so one global counter cannot match a model.
      - Minor
@@ -61,7 +61,7 @@ The architecture was reviewed before any RTL was written, by reviewers who saw o
      - The latency budget counted 6 cycles for the interlock, but a refused lookup waits for the channel's next slot.
      - Minor
      - Budget 12 + 12 cycles, and slot tables must keep a channel's slots at most six apart. Registering the grant later added one cycle, giving 13 + 12.
-     - Memory unit test measures worst waits against the stated bound. ``throughput`` and ``isolation`` top-level tests check the latency register. ``mlg_arbiter_service`` proves 13 and 25 cycles for the reset table.
+     - Memory unit test measures worst waits against the stated bound. ``throughput``, ``isolation`` and ``isolation_rate`` top-level tests check the latency register. ``mlg_arbiter_service`` proves 13 and 25 cycles for the reset table. The proof for any table fails when one owner has adjacent slots, so the specification now asks for slots at least three apart.
    * - R11
      - Spare write halves were open to host writes, so the host could exceed its share.
      - Minor
@@ -76,34 +76,69 @@ The architecture was reviewed before any RTL was written, by reviewers who saw o
      - Entering or leaving W_SAFE in the middle of an APB access breaks the access or repeats a write.
      - Minor
      - APB forcing starts after an access completes.
-     - Planned with the wrapper.
+     - ``tb_wrapper`` (APB with random wait states across W_SAFE entries and exits and both resets, each write counted once), ``wrapper_safe``, ``wrapper_safe_apb``.
    * - R14
      - In WS_INTEST_RING a free-running ``clk`` samples each update many times.
      - Minor
      - One ``clk`` pulse per update in test instructions, and a core reset before functional use.
-     - Planned with the wrapper.
+     - ``wrapper_intest`` (APB accesses through the ring, one pulse per update), ``wrapper_extest``, ``wrapper_clamp``.
    * - S1
      - A channel disabled during a clear of its shadow half stopped its engine. On re-enable the first tile either waited forever or resumed shadow inserts over a half partly uncleared, and aged-out tiles later read as seen.
      - Serious
      - A running clear always finishes. The channel stays busy and locked, and cannot be enabled, until it has landed.
-     - Scrubber unit test (clear not stopped by disable). Top-level re-enable test: planned.
+     - Scrubber unit test (clear not stopped by disable), ``handover`` and ``swap_points`` top-level tests.
    * - S2
      - The three TMR copies hold the same value with the same clock and reset, so synthesis may merge them into one flip-flop, and no simulation or equivalence check would notice.
      - Serious
      - Each copy is its own preserved instance with kept registers. The synthesized netlist is checked for three flip-flops per bit.
-     - Synthesis trial of ``mlg_tmr_reg``. Full netlist check: planned with ``make synth``.
+     - ``make netlist-tmr`` on the full-size ``mlg_top`` netlist (141 TMR registers, three flip-flops per bit) and the upset case of ``make netlist-sim``, both outside CI.
    * - S3
      - An APB access started while W_SAFE holds ``apb_pready`` low can never end, because forcing was to end only while ``apb_psel`` is low.
      - Serious
      - Forcing ends at once when W_SAFE is left, and the core sees a fresh setup phase of the waiting access.
-     - Planned with the wrapper.
+     - ``wrapper_safe_apb`` (a clear command, a read, a refused write and a write-one-to-clear, each started under W_SAFE, complete once at the second edge after the hold ends).
    * - S4
      - When all four channels swap together, one channel's clear takes about 4,000 cycles, its first tile waits, and its encoder overruns, so its results depend on its neighbours.
      - Serious
      - Shadow inserts stay off for HOLD = max(1, ceil(P / (W * H))) frames after a swap, which covers the clear at the guaranteed rate, so no tile waits for a clear.
-     - Learning control unit test (hold-off length), ``aging`` top-level test with a two-frame hold-off. Four channels swapping together: planned.
+     - Learning control unit test (hold-off length), ``aging`` top-level test with a two-frame hold-off, ``aging_full_rate`` (four channels swapping in the same frame at full rate).
    * - S5
      - A faulty camera sending frame starts every few pixels creates aborted-frame summaries far faster than any queue can hold.
      - Serious
      - A frame aborted before its first complete tile row leaves no summary, so summaries are at least 16 lines apart.
      - Ingest unit test (record only after the first tile row).
+   * - V1
+     - Aborted frames with a record counted as whole frames for the hold-off. A camera aborting at line 20 ends the hold-off after about 4,000 cycles, the next frame's first tile waits for a clear whose length depends on the other channels' traffic, and the channel's packets then depend on its neighbours.
+     - Serious
+     - Only frames that end without an abort count for the hold-off. A camera that keeps aborting keeps shadow inserts off.
+     - Learning control unit test (aborted frames in the hold-off), ``aging_abort`` top-level test.
+   * - V2
+     - The plan stops the clear engine at disable, while the specification lets the clear finish and ends the hold-off at disable. Read with the plan, a stopped clear either never lands or leaves a half-cleared shadow.
+     - Serious
+     - None needed in the design. The specification already has a running clear finish after a disable (S1), with the channel busy and locked until it lands, and the RTL does so.
+     - ``handover`` and ``swap_points`` top-level tests, scrubber unit test.
+   * - V3
+     - The count of frames in flight restarts at disable, but nothing said that the queues empty, so a stale decision could pair with a later frame. A watchdog that discarded frames in flight would leave the count stuck at four.
+     - Serious
+     - The specification now states what the RTL does: a disable empties the marker and decision queues, records reaching telemetry while disabled are dropped, and the watchdog only aborts the frame in ingest, so frames in flight still send their summaries.
+     - Ingest unit test (limit and restart), ``disable_reenable`` and ``isolation_differential`` top-level tests. The limit itself is not reached by any top-level test.
+   * - V4
+     - A SWAP request sampled by a frame aborted before its first tile row, or dropped at the limit, is discarded without a trace.
+     - Minor
+     - None yet. The rule is specified, and tests follow it. Listed in the known issues.
+     - ``swap_points`` (request taken or discarded as specified).
+   * - V5
+     - A W_SAFE select decoded from several WIR bits can glitch into the synchronizer when the WIR changes, and a one-cycle W_SAFE drops ``pix_tready``.
+     - Minor
+     - The select is a flip-flop of its own, loaded at the WIR update edge.
+     - ``tb_wrapper`` and ``wrapper_safe`` (behaviour at the ports unchanged). A glitch itself cannot be seen in a zero-delay simulation.
+   * - V6
+     - For the first two ``clk`` pulses after W_SAFE or a core reset, the W_SAFE forcing still acts on the core's inputs in WS_INTEST_RING.
+     - Minor
+     - None yet. The specification states the exception. Listed in the known issues.
+     - ``wrapper_intest``.
+   * - V7
+     - The core's reset synchronizer and the W_SAFE synchronizer resolve a release of ``rst_n`` on their own, so the APB replay can come one edge before the core leaves reset when ``rst_n`` rises close to a ``clk`` edge.
+     - Minor
+     - None yet. Listed in the known issues with the fix of ending the hold from the core's synchronized reset.
+     - Not tested, because the harness never releases ``rst_n`` close to a ``clk`` edge.

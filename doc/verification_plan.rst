@@ -1,7 +1,7 @@
 Verification plan
 =================
 
-The block is verified against one C++ transaction-level model written from the interface specification by people who did not read the RTL. A C++ harness drives the Verilated ``mlg_core`` through every port and flips bits in the behavioural SRAM models, and it compares packets, decisions, counters and read-back memory contents with the model exactly. Where the specification says that an order is free, a test either avoids the race or accepts both outcomes. The two hardest units, the memory with its arbiters and the encoder, have testbenches of their own, and every unit has a directed unit test. Handshakes, FIFOs and the interlock carry concurrent assertions in bound checkers under ``dv/assert/``, compiled into every test.
+The block is verified against one C++ transaction-level model written from the interface specification by people who did not read the RTL. A C++ harness drives the Verilated ``mlg_top`` through every port, the wrapper's serial port included, and flips bits in the behavioural SRAM models and the TMR copies. A model of the wrapper runs beside the reference model. The harness compares packets, decisions, counters and read-back memory contents with the model exactly. Where the specification says that an order is free, a test either avoids the race or accepts both outcomes. The two hardest units, the memory with its arbiters and the encoder, have testbenches of their own, and every unit has a directed unit test. Handshakes, FIFOs and the interlock carry concurrent assertions in bound checkers under ``dv/assert/``, compiled into every test.
 
 Where tests live
 ----------------
@@ -18,7 +18,7 @@ Where tests live
    * - ``dv/model/``
      - C++ reference model and the Murphi models
    * - ``dv/harness/``
-     - C++ harness around the Verilated core and the top-level tests
+     - C++ harness around the Verilated ``mlg_top`` and the top-level tests
    * - ``dv/tests/cases/``
      - Test inputs the project writes itself
    * - ``dv/tests/known_failures.txt``
@@ -41,6 +41,9 @@ Each point names the test that must reach it.
      - Each of the six malformed kinds, recovery at the next SOF, abort before and after the first tile row
      - ``tb_ingest``, ``malformed``, ``dead_pixels``
    * - Ingest
+     - Frame dropped at the limit of frames in flight, count restarted by disable
+     - ``tb_ingest``
+   * - Ingest
      - Dead pixel in column 0, whole dead column, adjacent dead pixels, saturated dead pixel
      - ``tb_ingest``
    * - Encoder
@@ -58,15 +61,24 @@ Each point names the test that must reach it.
    * - Memory
      - Single and double errors found by lookup, insert, scrubber and host, upset between a RMW's read and write
      - ``tb_memory``, ``ecc_flips``, ``upsets``, ``scrub_repair``
+   * - Memory
+     - One and two bits flipped before an insert's read, between its read and write-back, and after it
+     - ``rmw_upset``
    * - Learn
      - Learn and watch, threshold edges, invalid and saturated tiles not inserted, shadow inserts
      - ``tb_learn``, ``learn_watch``, ``aging``
+   * - Learn
+     - Requests joining a deferred swap, deferred swap kept across disable, hold-off ended by disable, aborted frames not counted for the hold-off, upset of each copy of the aging register
+     - ``tb_learn``, ``swap_points``, ``aging_abort``, ``learn_tmr_upset``
+   * - Learn
+     - SWAP written at every point of a tile row and around the sampling edge of the frame start
+     - ``swap_points``
    * - Scorer
      - Ties in the top-16 list, fewer than 16 tiles, trigger rise and hysteresis, abort marker
      - ``tb_scorer``
    * - Telemetry
      - Token drop, backpressure drop, downlink held off for several frames, sequence count wrap
-     - ``tb_telemetry``, ``backpressure``, ``token_exact``
+     - ``tb_telemetry``, ``backpressure``, ``token_exact``, ``telemetry_holdoff``, ``sequence_wrap``
    * - Scrubber
      - Initial clear rate, walk order and interval, degraded marking, clear not stopped by disable
      - ``tb_scrubber``
@@ -81,16 +93,28 @@ Each point names the test that must reach it.
      - ``reset_midtraffic``, ``apb_first_cycle``, ``init_random``, ``init_garbage``
    * - Aging
      - Four channels swapping in the same frame on short frames, no tile waiting for a clear, decisions equal to the model
-     - Planned
+     - ``aging_full_rate``
    * - Hand-over
      - A channel disabled in the middle of a clear, its range given to another channel, and a re-enable refused until the clear has landed
-     - Planned
+     - ``handover``
    * - Test wrapper
      - W_SAFE entered and left in the middle of a handshake on every AXI channel, the pixel streams, the downlink and APB, and an APB access started while W_SAFE holds the bus, which must complete after W_SAFE ends
-     - Planned with the wrapper
+     - ``tb_wrapper``, ``wrapper_safe``, ``wrapper_safe_apb``
+   * - Test wrapper
+     - WIR read back, WBY and WBR length and cell order, WS_PRELOAD, WS_EXTEST, W_CLAMP, WS_INTEST_RING with one ``clk`` pulse per update
+     - ``tb_wrapper``, ``wrapper_registers``, ``wrapper_extest``, ``wrapper_clamp``, ``wrapper_intest``
+   * - Test wrapper
+     - Wrapper reset and core reset alone in mid-traffic, short ``wrstn`` pulses, random start state of both domains
+     - ``wrapper_resets``, ``wrapper_reset_pulse``, ``wrapper_random_start``
+   * - TMR
+     - Upset in one copy of learning control's aging register, outvoted and counted
+     - ``learn_tmr_upset``
    * - TMR in the netlist
-     - Three flip-flops per TMR bit in the synthesized core, and an upset injected into one copy of the netlist corrected and counted
-     - Planned with ``make synth``
+     - Three flip-flops per TMR bit in the synthesized ``mlg_top``, and an upset injected into one copy of the netlist corrected and counted
+     - ``make netlist-tmr`` and ``make netlist-sim``, outside CI
+   * - Netlist from X
+     - Control outputs known through reset, register reads, packets and AXI data equal to the model on the synthesized ``mlg_top``
+     - ``make netlist-sim``, outside CI
 
 Stated targets
 --------------
@@ -103,7 +127,9 @@ Stated targets
    * - Zero input stalls with four channels at one pixel per cycle, learning on, default scrub rate and continuous host upload, four 256x256 frames per channel
      - ``throughput_default`` in ``make test``
    * - Tile-to-score latency of at most 64 cycles on channels 1 to 3 while channel 0 floods
-     - ``isolation_default`` (the delivered telemetry rate is not yet measured)
+     - ``isolation_default`` and ``isolation_rate_default``
+   * - Delivered telemetry of channels 1 to 3 within 5% of their token rate while channel 0 floods, and their packets unchanged by channel 0's faults and reconfiguration
+     - ``isolation_rate_default`` and ``isolation_differential_default``
    * - Full scrub pass of 2 Mbit in at most 25 ms at the default rate
      - ``scrub_pass_time_default``
    * - Every single-bit error corrected and every double-bit error flagged with upsets every 10,000 cycles
@@ -112,4 +138,31 @@ Stated targets
 Formal properties
 -----------------
 
-``make formal`` runs the SymbiYosys jobs in ``dv/formal/`` at the small build: no lookup, insert or clear of a channel leaves its partition (proved at the requesters, learning control and the clear engines, because the memory has no partition ports), no live inserted signature reads as absent unless flagged invalid, and every channel requester of an arbiter is served within the stated bound. The simulation forms of the properties are in ``dv/assert/``. Each job has a cover task that shows the checked cases are reachable. All four proofs are unbounded (partition containment of learning control by PDR, the others by k-induction), and ``make formal`` runs in CI. What they leave out is in the known issues.
+``make formal`` runs every SymbiYosys job in ``dv/formal/`` at the small bank depth, except the held-out jobs that the Makefile names, each of which is in the known issues. Every job has a cover task that shows its checks are reached, and a job passes only when all its tasks pass, so an undecided task fails it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Property
+     - Engine
+   * - ``mlg_learn_contain``
+     - No lookup or insert of learning control leaves the partition in force, including a partition moved while the channel was disabled
+     - PDR, unbounded
+   * - ``mlg_clear_contain``
+     - No clear write leaves the partition in force, with partition changes under the host's lock
+     - k-induction, k = 4
+   * - ``mlg_memory_order``
+     - Every read of bank 0 returns the word as the accesses granted before it left it, with four channels and their clear engines, scrubber RMWs, host reads and writes and a slot table that changes every cycle
+     - k-induction, k = 4
+   * - ``mlg_learn_presence``
+     - No live inserted signature reads as absent unless flagged invalid, in any band, with host writes to any word of the bank, against a memory that obeys the rules ``mlg_memory_order`` proves
+     - k-induction, k = 8
+   * - ``mlg_arbiter_service``
+     - Every channel requester is granted within 13 cycles, and 25 after a refusal at its own slot, with the reset slot table
+     - k-induction, k = 16
+   * - ``mlg_memory_service`` (held out)
+     - Channel, scrubber and host service bounds for any slot table
+     - Fails for tables that give one owner adjacent slots, see the known issues
+
+No false absence with the real memory therefore rests on two proofs: the memory keeps grant order with every requester in play, and learning control never loses a live signature against a memory that keeps it. The simulation forms of the properties are in ``dv/assert/`` and run in the memory, learning control and scrubber unit tests and in every top-level test.
