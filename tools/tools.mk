@@ -40,3 +40,9 @@ SYNTH_CHECK = awk -v top=$(1) -f tools/synth_check.awk $(2).timing.rpt $(2).area
 # Commands that must be on PATH, and folders that must exist
 TOOL_COMMANDS = $(SIM) $(SYNTH)
 TOOL_FOLDERS = $(SRAM_DIR)/verilog
+
+# Layout and equivalence
+include tools/pnr.mk
+
+# Netlist simulation
+include tools/netlist.mk
