@@ -3,20 +3,20 @@ Known issues
 
 This is the one list of what does not work yet, what was not run, and the targets that are not met or not yet measured. Tests that fail today are also listed in ``dv/tests/known_failures.txt`` with the same reason, so that they run in ``make test`` without failing it.
 
-Features not built
-------------------
+Layout and sign-off
+-------------------
 
 .. list-table::
    :header-rows: 1
 
    * - Item
      - Status
-   * - P1500 test wrapper and ``mlg_top``
-     - Not built. The instructions, opcodes, WBR order and the W_SAFE rules (including an APB access started during W_SAFE) are specified in the interface specification. Review cases R5, R13, R14 and S3 are waiting for it.
-   * - Layout (``make pnr``) and equivalence of the routed netlist
-     - Not run. No layout configuration exists yet.
-   * - Netlist simulation from X
-     - Not run.
+   * - Layout
+     - ``mlg_top`` is laid out whole in both builds and meets the layout criteria of ``make pnr``. Not run: DRC with the IHP KLayout deck, LVS, and a check that every SRAM supply pin reaches the power grid. The equivalence proof of the routed netlist treats registers as free and does not check the crossings between ``wrck`` and ``clk``, so it says nothing about the TMR copies or the synchronizers.
+   * - Timing margin
+     - The default build meets 96 MHz at the slow corner with +0.17 ns of setup slack after layout. Fast-corner hold slack ends at +0.08 ns, below the 0.2 ns margin that hold repair aims at, with about 32,000 delay cells added.
+   * - Release
+     - Not made. The proofs listed as not complete below stand between the block and a release.
 
 Checks not run or not complete
 ------------------------------
@@ -26,14 +26,26 @@ Checks not run or not complete
 
    * - Check
      - Status
-   * - TMR preservation in the netlist
-     - ``mlg_tmr_reg`` keeps three flip-flops per bit when synthesized alone. The whole-core netlist has not been checked for it, and no upset has been injected into a netlist copy (review case S2).
-   * - Full-core timing
-     - ``make synth`` meets 96 MHz on the synthesis tool's layout estimate (+0.15 ns), but the netlist before repair is at -3.5 ns, with the projection accumulators of the encoder as the worst path. Only a layout will settle it.
-   * - Formal proof scope
-     - The four SymbiYosys proofs pass unbounded, but the presence proof runs learning control against a behavioural memory that follows the ordering rules, follows band 0 only, and leaves out host writes to a live word and other channels. The service proof covers channel requesters of bank 0 with the reset slot table, not the scrubber and host bounds or table changes. All proofs assume fault-free TMR.
+   * - Service bound for any slot table
+     - The held-out job ``mlg_memory_service`` fails for channels and the host when a table gives one owner two adjacent slots, because one interlock entry refuses it at both. The specification now asks for slots at least three apart, but the job has not been run with that condition, and the host register does not refuse a table that breaks it.
+   * - Scrubber and host service bounds
+     - Not proved. With any table the scrubber's task was undecided after ten minutes, and with the reset table its induction step needs invariants that were not written. The host's bound is not proved either. Only their simulation forms run, in the memory unit test.
+   * - Presence with the real memory
+     - Proved in two parts (the memory keeps grant order with every requester, and learning control keeps every live signature against such a memory), for one channel and bank 0, without upsets. No single proof has the arbiter and bank in place under learning control.
+   * - Containment with the wrapper in place
+     - Not proved. The containment proofs run on learning control and the clear engines, not on ``mlg_top``.
+   * - Fault-free TMR in the proofs
+     - Every proof assumes that the TMR registers hold their value.
    * - Coverage figures
-     - Verilator counts statement blocks and branches, not every line, so continuous assignments are not measured and the coverage figure flatters the datapath.
+     - Verilator counts statement blocks and branches, not every line, so continuous assignments are not measured and the coverage figure flatters the datapath. ``mlg_top`` and ``mlg_wrapper`` hold only continuous assignments and instances, so no point is counted in them.
+   * - Netlist simulation
+     - ``make netlist-sim`` runs one test on the synthesized ``mlg_top`` without timing, with the wrapper in WS_BYPASS. No wrapper instruction, W_SAFE or reset under traffic runs on the netlist.
+   * - Frames-in-flight limit at the top level
+     - Ingest drops a frame when four frames of its channel are in flight, which needs a slot table that starves the channel. Only the ingest unit test reaches the limit, and the reference model does not implement it.
+   * - Telemetry hold-off at the largest frame
+     - ``telemetry_holdoff`` runs at the smallest frame and at 1024 x 16, not at 1024 x 1024, which would take a million cycles per frame.
+   * - APB access open when the core is reset under W_SAFE
+     - Not tested, because the harness abandons an APB access at a core reset.
 
 Weaknesses found by review and tests
 ------------------------------------
@@ -43,19 +55,17 @@ Weaknesses found by review and tests
 
    * - Weakness
      - Detail
-   * - Scrubber and host wait behind channel writes
-     - When a channel writes the same word just before them, the scrubber and the host wait for the write and the channel's hold. The memory testbench has seen 46 and 87 cycles against their own-slot bounds of 21 and 41. The specification states this.
-   * - Marker and decision queues
-     - The encoder's marker queue and telemetry's decision queue hold four frames. A downstream stall across more than four frame ends of very small frames would overflow them. Only an assertion covers this.
+   * - Scrubber and host wait behind channel accesses
+     - When a channel accesses the same word just before them, the scrubber and the host wait for it and for the channel's hold. The memory testbench has seen 46 and 87 cycles against their own-slot bounds of 21 and 41. The specification states this.
    * - Hold-off assumes the default slot supply
      - The hold-off after a swap is computed from the guaranteed clear rate of the reset slot table. A table that gives a channel fewer slots can make its first tile after the hold-off wait for the clear.
-   * - Isolation test measures no delivered rate
-     - The isolation test checks the latency bound of channels 1 to 3 and that their packets and drop decisions match the model exactly with no backpressure drop while channel 0 floods. It does not measure their delivered telemetry as a rate against the 5% requirement.
-   * - Channel hand-over not tested at the top level
-     - Disabling a channel in the middle of a clear and handing its range to another channel (review cases R3 and S1) is covered by the host, scrubber and learning control unit tests, but not yet by a top-level test. The top-level tests also avoid disabling a channel while its frame records are in flight.
-   * - Aging across disable and enable
-     - What a hold-off or a deferred swap does when the channel is disabled and enabled again, and whether a second SWAP request during a deferral counts as one or two, is not specified. The tests avoid both.
-   * - Sequence count wrap at the top level
-     - The 14-bit sequence count wraps in the telemetry unit test but no top-level test runs long enough to reach it.
-   * - Learning control state register upset
-     - The recovery path of an upset state register in learning control is not exercised, because the harness cannot inject into it.
+   * - SWAP discarded with a frame (review case V4)
+     - A SWAP request sampled by a frame that is aborted before its first tile row, or dropped at the limit of frames in flight, is discarded without any count, as specified.
+   * - W_SAFE forcing in the test instructions (review case V6)
+     - For the first two ``clk`` pulses after W_SAFE or a core reset, the W_SAFE forcing still acts on the core's inputs in WS_INTEST_RING. The specification states this exception.
+   * - APB replay against the core's reset release (review case V7)
+     - The W_SAFE synchronizer and the core's reset synchronizer resolve a release of ``rst_n`` on their own. When ``rst_n`` rises close to a ``clk`` edge, the replayed setup phase can reach the core one edge before it leaves reset. Ending the hold from the core's synchronized reset would remove this.
+   * - Test-mode selects
+     - The selects of WS_EXTEST, WS_INTEST_RING and W_CLAMP act straight from the WIR, so the controller must stop ``clk`` while it changes the WIR or the WBR in those instructions, and leaving them switches the ports at once. W_SAFE needs ``clk`` running and takes effect two or three ``clk`` edges after the WIR update.
+   * - Long top-level test
+     - ``sequence_wrap_small`` runs 4.2 million cycles, about 150 s, to reach the wrap of the 14-bit sequence count.
