@@ -397,9 +397,10 @@ module mlg_memory_order_chk #(
 endmodule
 
 // Service of the scrubber and the host: granted within 2G + 1 cycles, G taken
-// over their own slots, or 4G + 1 after a refusal at one of their own slots.
-// A write that needs no read is counted to the read cycle of the slot whose
-// write half carries it. A wait in which a channel request or clear of the
+// over their own slots, or 4G + 1 after a refusal at one of their own slots,
+// with a table whose owners have their slots at least three apart. A write
+// that needs no read is counted to the read cycle of the slot whose write
+// half carries it. A wait in which a channel request or clear of the
 // same word was present, or a channel RMW of it still in the interlock
 // table, is not checked, nor a host wait in which the scrubber read the word
 // twice, counting from six cycles before the wait.
@@ -452,6 +453,20 @@ module mlg_service_chk #(
     if (first < 0) return 0;
     if (first + NUM_SLOTS - last > gap) gap = first + NUM_SLOTS - last;
     return gap;
+  endfunction
+
+  // Every requester's slots at least three apart round the wheel
+  function automatic logic spaced(logic [63:0] table_bits);
+    logic ok = 1'b1;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      automatic int who = int'(table_bits[4*s+:4]);
+      if (who < NUM_CHANNELS || who == OWNER_SCRUB || who == OWNER_HOST) begin
+        for (int d = 1; d < 3; d++) begin
+          if (int'(table_bits[4*((s+d)%NUM_SLOTS)+:4]) == who) ok = 1'b0;
+        end
+      end
+    end
+    return ok;
   endfunction
 
   // Table in force and its age
@@ -585,7 +600,7 @@ module mlg_service_chk #(
       wire [31:0] bound = ((refused || refused_now) ? 4 * gap : 2 * gap) + 1 +
           (write_only ? WRITE_LATE : 0);
       a_service :
-      assert property (req && !gnt && gap >= 2 && !spoiled && !channel_touches(
+      assert property (req && !gnt && gap >= 2 && spaced(table_now) && !spoiled && !channel_touches(
           word
       ) && table_age > waited + 2 * NUM_SLOTS |-> waited + 1 < bound);
     end

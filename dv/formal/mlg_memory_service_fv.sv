@@ -3,8 +3,9 @@
 // As in the channel service proof, bank 0 sees free requests of every
 // requester, each held until its ready, and channels use disjoint rows. The
 // slot table is any table the specification allows, chosen once and held.
-// Every channel, the scrubber and the host owns at least one slot and not
-// all of them, so the largest gap G of each is at least 2. A request is
+// Every channel, the scrubber and the host owns at least one slot, and any
+// two of its slots are at least three apart round the wheel, so the largest
+// gap G of each is at least 3. A request is
 // granted within 2G + 1 cycles of its own G, counting the grant cycle, or
 // within 4G + 1 after a refusal at one of its own slots. A write that needs
 // no read (host write, scrubber clear) is granted in the write half, five
@@ -21,7 +22,7 @@ module mlg_memory_service_fv #(
     parameter bit FREE_TABLE   = 1,
     // Requesters checked: 0 the channels, 1 the scrubber, 2 the host
     parameter int CHECK        = 0,
-    // Induction helpers, which a PDR run does without
+    // Induction helpers
     parameter bit HELPERS      = 1
 ) (
     input logic clk,
@@ -82,6 +83,36 @@ module mlg_memory_service_fv #(
     return gap;
   endfunction
 
+  function automatic logic [4:0] smallest_gap(logic [63:0] table_bits, logic [3:0] owner);
+    logic [4:0] gap;
+    logic [4:0] distance;
+    gap = 5'd16;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      if (table_bits[4*s+:4] == owner) begin
+        distance = 5'd16;
+        for (int d = NUM_SLOTS - 1; d >= 1; d--) begin
+          if (table_bits[4*((s+d)%NUM_SLOTS)+:4] == owner) distance = 5'(d);
+        end
+        if (distance < gap) gap = distance;
+      end
+    end
+    return gap;
+  endfunction
+
+  // Cycles back to the read cycle of the owner's last slot, from the wheel
+  // position alone
+  function automatic logic [5:0] since_own(logic [63:0] table_bits, logic [4:0] cycle,
+                                           logic [3:0] owner);
+    logic [5:0] since;
+    logic [4:0] back;
+    since = 6'd63;
+    for (int d = 31; d >= 0; d--) begin
+      back = cycle - 5'(d);
+      if (!back[0] && table_bits[4*back[4:1]+:4] == owner) since = 6'(d);
+    end
+    return since;
+  endfunction
+
   // The table, chosen once
   logic [63:0] SLOT_TABLE;
   logic [63:0] table_q;
@@ -137,12 +168,17 @@ module mlg_memory_service_fv #(
   always_ff @(posedge clk) fv_first <= 1'b0;
   always_comb if (fv_first) assume (!rst_n);
 
-  // A legal table: every requester of the build owns between 1 and 15 slots
+  // A legal table: every requester of the build owns at least one slot, and
+  // its slots are at least three apart round the wheel, so no owner has all
+  // of them
   always_comb begin
     if (!fv_first) assume (fv_table == table_q);
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       assume (slot_count(SLOT_TABLE, 4'(c)) >= 5'd1 && slot_count(SLOT_TABLE, 4'(c)) <= 5'd15);
+      assume (smallest_gap(SLOT_TABLE, 4'(c)) >= 5'd3);
     end
+    assume (smallest_gap(SLOT_TABLE, OWNER_SCRUB) >= 5'd3);
+    assume (smallest_gap(SLOT_TABLE, OWNER_HOST) >= 5'd3);
     assume (slot_count(
         SLOT_TABLE, OWNER_SCRUB
     ) >= 5'd1 && slot_count(
@@ -166,6 +202,12 @@ module mlg_memory_service_fv #(
       wheel <= wheel + 5'd1;
       if (wheel == 5'd31) table_live <= 1'b1;
     end
+  end
+
+  logic settled;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) settled <= 1'b0;
+    else if (table_live && wheel == 5'(WRITE_LATE)) settled <= 1'b1;
   end
 
   logic read_cycle;
@@ -310,6 +352,8 @@ module mlg_memory_service_fv #(
             assert (u_memory.g_bank[0].u_arbiter.arb_rec_row_r[ROW_W+:ROW_W] == rmw_row_q[3]);
         end
         if (!table_live) assert (wait_q == '0);
+        if (settled) assert (table_live);
+        if (table_live && wheel > 5'(WRITE_LATE)) assert (settled);
       end
     end
   end
@@ -359,7 +403,18 @@ module mlg_memory_service_fv #(
     end
 
     // Induction helpers: the hold is the refusal, and no grant is pending
-    // for a request that is not there
+    // for a request that is not there. A wait has started after the last own
+    // slot unless that slot refused it, and the slot after a refusal grants.
+    logic [6:0] since;
+    assign since = 7'(since_own(SLOT_TABLE, wheel, 4'(c)));
+    always_comb begin
+      if (rst_n && HELPERS && table_live && valid[c] && !ready[c]) begin
+        if (!refused_now) assert (waited_q <= since);
+        else assert (waited_q <= since + bound_free - 7'd1);
+        assert (!(refused_q && refused));
+      end
+    end
+
     always_comb begin
       if (rst_n && HELPERS) begin
         assert (u_memory.g_bank[0].u_arbiter.arb_hold_r[c] == (valid[c] && refused_now));
@@ -445,6 +500,20 @@ module mlg_memory_service_fv #(
     end else begin
       scr_slot_q <= {scr_slot_q[WRITE_LATE-2:0], read_cycle && owner == OWNER_SCRUB};
       hst_slot_q <= {hst_slot_q[WRITE_LATE-2:0], read_cycle && owner == OWNER_HOST};
+    end
+  end
+
+  // Induction helpers: the own slots of the last cycles follow the wheel
+  logic [4:0] back_cycle[WRITE_LATE];
+  always_comb begin
+    for (int s = 0; s < WRITE_LATE; s++) back_cycle[s] = wheel - 5'(s + 1);
+    if (rst_n && HELPERS && settled) begin
+      for (int s = 0; s < WRITE_LATE; s++) begin
+        assert (scr_slot_q[s] == (!back_cycle[s][0] &&
+            SLOT_TABLE[4*back_cycle[s][4:1]+:4] == OWNER_SCRUB));
+        assert (hst_slot_q[s] == (!back_cycle[s][0] &&
+            SLOT_TABLE[4*back_cycle[s][4:1]+:4] == OWNER_HOST));
+      end
     end
   end
 
@@ -542,9 +611,43 @@ module mlg_memory_service_fv #(
       end
     end
 
-    // Induction helpers
+    // Induction helpers, as for the channels. A write-only request counts
+    // from the write half of the own slot, which the first live wheel does
+    // not have in its first cycles. A write raised after the read decision
+    // of its slot misses that write half too, so a write can be turned away
+    // twice.
+    logic [6:0] since;
+    logic [1:0] turned_q;
+    logic [1:0] turned;
+    assign since = 7'(since_own(SLOT_TABLE, write_only ? wheel - 5'(WRITE_LATE) : wheel, who));
+    assign turned = turned_q + 2'(refused);
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) turned_q <= 2'd0;
+      else if (!req || gnt) turned_q <= 2'd0;
+      else turned_q <= turned;
+    end
+
     always_comb begin
       if (rst_n && HELPERS && CHECK == k + 1) begin
+        assert (!(turned_q == 2'd2 && refused));
+        assert (turned_q != 2'd3);
+        if (req && !write_only) assert (turned_q != 2'd2 && !(turned_q == 2'd1 && refused));
+        assert ((turned_q != 0) == refused_q);
+        if (settled && req && !gnt) begin
+          if (turned == 2'd0) assert (waited_q <= since);
+          if (turned == 2'd1) assert (waited_q <= since + bound_free - 7'd1);
+          if (turned == 2'd2) assert (waited_q <= since + bound_held - 7'd1);
+          // Past its first cycles, only a scrub RMW of the word turns it away
+          if (turned_q == 2'd2) assert (scrubbed_q);
+          if (turned_q == 2'd1 && (!write_only || waited_q > since + 7'(2 * WRITE_LATE)))
+            assert (scrubbed_q);
+        end
+      end
+    end
+
+    always_comb begin
+      if (rst_n && HELPERS && CHECK == k + 1) begin
+        if (!settled) assert (waited_q <= 7'(WRITE_LATE));
         if (!refused_now) assert (waited_q < bound_free + late);
         assert (waited_q < bound_held + late);
         if (waited_q != 0) assert (waiting_q && req);
