@@ -27,9 +27,9 @@ Checks not run or not complete
    * - Check
      - Status
    * - Service bound for any slot table
-     - The held-out job ``mlg_memory_service`` fails for channels and the host when a table gives one owner two adjacent slots, because one interlock entry refuses it at both. The specification now asks for slots at least three apart, but the job has not been run with that condition, and the host register does not refuse a table that breaks it.
+     - A table that gives one owner two adjacent slots breaks the bound, because one interlock entry refuses the owner at both. The specification asks for slots at least three apart, and with that condition the channel bound is proved for any table (``mlg_memory_service_channels``), but that job has no cover task yet. The slot table register does not refuse a table that breaks the condition.
    * - Scrubber and host service bounds
-     - Not proved. With any table the scrubber's task was undecided after ten minutes, and with the reset table its induction step needs invariants that were not written. The host's bound is not proved either. Only their simulation forms run, in the memory unit test.
+     - Not proved. In the held-out job ``mlg_memory_service`` the base case passes to depth 20 for any spaced table, but the induction step fails from unreachable states, because the helper invariants for a host write refused twice are too weak, and PDR did not finish. The scrubber proof with the reset table was not attempted. Only the simulation forms run, in the memory unit test. The channel bound's simulation form in the memory checker has no spacing condition, which the reset table meets.
    * - Presence with the real memory
      - Proved in two parts (the memory keeps grant order with every requester, and learning control keeps every live signature against such a memory), for one channel and bank 0, without upsets. No single proof has the arbiter and bank in place under learning control.
    * - Containment with the wrapper in place

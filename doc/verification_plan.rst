@@ -138,7 +138,7 @@ Stated targets
 Formal properties
 -----------------
 
-``make formal`` runs every SymbiYosys job in ``dv/formal/`` at the small bank depth, except the held-out jobs that the Makefile names, each of which is in the known issues. Every job has a cover task that shows its checks are reached, and a job passes only when all its tasks pass, so an undecided task fails it.
+``make formal`` runs every SymbiYosys job in ``dv/formal/`` at the small bank depth, except the held-out jobs that the Makefile names, each of which is in the known issues. Every job but one has a cover task that shows its checks are reached, and a job passes only when all its tasks pass, so an undecided task fails it.
 
 .. list-table::
    :header-rows: 1
@@ -161,8 +161,11 @@ Formal properties
    * - ``mlg_arbiter_service``
      - Every channel requester is granted within 13 cycles, and 25 after a refusal at its own slot, with the reset slot table
      - k-induction, k = 16
+   * - ``mlg_memory_service_channels``
+     - Every channel requester of bank 0 is granted within 2G + 1 cycles, and 4G + 1 after a refusal at its own slot, with any slot table whose owners' slots are at least three apart. This job has no cover task yet.
+     - k-induction, k = 20
    * - ``mlg_memory_service`` (held out)
-     - Channel, scrubber and host service bounds for any slot table
-     - Fails for tables that give one owner adjacent slots, see the known issues
+     - Scrubber and host service bounds for any such table
+     - Undecided, see the known issues
 
 No false absence with the real memory therefore rests on two proofs: the memory keeps grant order with every requester in play, and learning control never loses a live signature against a memory that keeps it. The simulation forms of the properties are in ``dv/assert/`` and run in the memory, learning control and scrubber unit tests and in every top-level test.
