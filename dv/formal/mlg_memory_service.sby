@@ -22,6 +22,7 @@ setundef -anyseq
 
 [files]
 mlg_memory_service_fv.sv
+mlg_bank0_env.svh
 ../../rtl/include/mlg_params.vh
 ../../rtl/mlg_memory.v
 ../../rtl/mlg_arbiter.v
