@@ -45,7 +45,7 @@ Ports
    * - ``rst_n``
      - in
      - 1
-     - Core reset, active low, asynchronous assertion, release synchronized inside
+     - Core reset, active low, asynchronous assertion, release synchronized in ``mlg_top``
    * - ``pix_tdata``
      - in
      - 16N
@@ -150,7 +150,7 @@ Clocks and resets
 
 ``clk`` runs the whole core. The wrapper runs on ``wrck``. ``rst_n`` resets the whole core and leaves the wrapper alone. ``wrstn`` resets the wrapper and leaves the core running. How each reset alone meets the wrapper's instructions, W_SAFE among them, is given under Wrapper reset in the Test wrapper section.
 
-While the core is in reset, every valid and ready output of the core is low (``pix_tready``, ``tlm_tvalid``, ``apb_pready``, and every AXI valid and ready), so no port accepts a transfer, and both interrupts are low. The release of ``rst_n`` is synchronized with two flip-flops, so the core leaves reset at the second rising edge of ``clk`` after ``rst_n`` rises. After that the ports behave as follows.
+While the core is in reset, every valid and ready output of the core is low (``pix_tready``, ``tlm_tvalid``, ``apb_pready``, and every AXI valid and ready), so no port accepts a transfer, and both interrupts are low. The release of ``rst_n`` is synchronized with two flip-flops, so the core leaves reset at the second rising edge of ``clk`` after ``rst_n`` rises. This synchronizer sits in ``mlg_top`` and also releases the wrapper's W_SAFE forcing and APB hold (see Wrapper reset), so ``mlg_core`` used on its own expects a reset whose release is already synchronous to ``clk``. After that the ports behave as follows.
 
 * ``pix_tready`` goes high one cycle later and stays high.
 * APB accesses work at once. Counting the rising edges of ``clk`` after ``rst_n`` rises, the core leaves reset at edge 2, and the first access completes at edge 4 at the earliest, whether it began before or after edge 2. An access that began earlier is held with ``apb_pready`` low until then.
@@ -542,7 +542,7 @@ The sequence count counts the packets of the channel built before this one, modu
 Registers
 ---------
 
-The APB4 port reaches 32-bit registers at word-aligned byte offsets in a 4 KB space. The global block sits at 0x000 and channel c has its own block at 0x100 + 0x100 * c. Offsets of channels that the build does not have, unused offsets and unaligned addresses read as zero and ignore writes, with PSLVERR low. Every access completes with PREADY high in its first access-phase cycle, so APB accesses take exactly two cycles. The one exception is an access that began before the core left reset (see Clocks and resets). PSTRB is ignored: every write writes the whole register. PPROT is ignored.
+The APB4 port reaches 32-bit registers at word-aligned byte offsets in a 4 KB space. The global block sits at 0x000 and channel c has its own block at 0x100 + 0x100 * c. Offsets of channels that the build does not have, unused offsets and unaligned addresses read as zero and ignore writes, with PSLVERR low. Every access completes with PREADY high in its first access-phase cycle, so APB accesses take exactly two cycles. The exceptions are an access that began before the core left reset, and one that begins in the core's first cycle out of reset when the release was too close to a ``clk`` edge to resolve (see Clocks and resets and Wrapper reset). PSTRB is ignored: every write writes the whole register. PPROT is ignored.
 
 A written value takes effect at the clock edge that ends the access phase. "TMR" in the tables below means the field is held in three copies with a majority vote and refresh. Every configuration field and every persistent control state is TMR-held. A vote that corrects a disagreeing copy increments TMR_FIXES and sets the TMR error cause.
 
@@ -1079,11 +1079,11 @@ APB is held only between accesses. An access is open in the core from the edge a
 Test instructions and the core clock
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-In WS_EXTEST, WS_INTEST_RING and W_CLAMP the core clock is controlled by the test controller, which applies one ``clk`` pulse per update of the WBR, after the update, with ``capturewr`` following the pulse. For example, one WS_INTEST_RING step shifts the core inputs in, updates, pulses ``clk`` once, captures the core outputs and shifts them out while shifting the next inputs in. The W_SAFE forcing is not in force in these instructions, except for the first two ``clk`` pulses after W_SAFE was the instruction or after ``rst_n`` rises (see Wrapper reset). The core has seen test values in these instructions, so it must be reset with ``rst_n`` before it returns to functional use.
+In WS_EXTEST, WS_INTEST_RING and W_CLAMP the core clock is controlled by the test controller, which applies one ``clk`` pulse per update of the WBR, after the update, with ``capturewr`` following the pulse. For example, one WS_INTEST_RING step shifts the core inputs in, updates, pulses ``clk`` once, captures the core outputs and shifts them out while shifting the next inputs in. Neither the W_SAFE forcing nor the APB hold acts in these instructions, not even right after W_SAFE or around a core reset, so the core sees the update stages (or the input pins) from the first ``clk`` pulse, and the output cells capture what the core drives. The APB port follows the update stages as they are, so the controller must give every access its setup phase, also in the core's first cycle out of reset. An access phase without one breaks the APB protocol, and what the core then does is not specified. The core has seen test values in these instructions, so it must be reset with ``rst_n`` before it returns to functional use.
 
 Wrapper reset
 ~~~~~~~~~~~~~
 
-``wrstn`` low clears the WIR (to WS_BYPASS), WBY, every shift and update stage of the WBR, and ``wso``, and the wrapper ignores its enables until ``wrstn`` rises. The core keeps running. In WS_BYPASS and WS_PRELOAD this changes nothing at the functional ports. From W_SAFE the forcing ends through the synchronizer exactly as after a WIR update, counting from the fall of ``wrstn``, with the APB replay above. From a test instruction the pins and the core's inputs return to their functional values at once, and the core must be reset before functional use.
+``wrstn`` low clears the WIR (to WS_BYPASS), WBY, every shift and update stage of the WBR, and ``wso``, and the wrapper ignores its enables until ``wrstn`` rises. The core keeps running. In WS_BYPASS and WS_PRELOAD this changes nothing at the functional ports. From W_SAFE the forcing ends through the synchronizer exactly as after a WIR update, counting from the fall of ``wrstn``, with the APB replay above. From a test instruction the pins and the core's inputs return to their functional values at once, and the core must be reset before functional use. The one exception is a test instruction entered from W_SAFE with fewer than two ``clk`` edges since: the W_SAFE synchronizer still holds W_SAFE, so the forcing acts again until it has followed the reset WIR, as after any exit from W_SAFE.
 
-``rst_n`` alone leaves the WIR, WBY and WBR as they are. It sets the W_SAFE synchronizer, so the W_SAFE forcing is in force while ``rst_n`` is low and up to the second rising edge of ``clk`` after it rises, the edge at which the core leaves reset, and from then on it follows the instruction again. Outside W_SAFE this cannot be seen at the pins, because the core drives every valid and ready output low in reset and its inputs are ignored. In W_SAFE the forcing holds through the core reset without a gap. APB follows the same rule: the hold ends at edge 2 and the core then sees a fresh setup phase, so an access that the host holds through a core reset completes at edge 4 outside W_SAFE, as specified under Clocks and resets, and only after W_SAFE ends in W_SAFE.
+``rst_n`` alone leaves the WIR, WBY and WBR as they are. Outside the test instructions the W_SAFE forcing is in force while the core is in reset, that is while ``rst_n`` is low and up to the second rising edge of ``clk`` after it rises, the edge at which the core leaves reset, and from then on it follows the instruction again. The forcing and the APB hold are released by the core's own synchronized reset, so they never end before the core leaves reset, even when ``rst_n`` rises too close to a ``clk`` edge to be resolved. In that case they can also end one edge after the core leaves reset, and tests accept both. An APB access that begins in the core's first cycle out of reset then completes at edge 5 instead of edge 4. Outside W_SAFE this cannot be seen at the pins, because the core drives every valid and ready output low in reset and its inputs are ignored. In W_SAFE the forcing holds through the core reset without a gap. APB follows the same rule: the hold ends at edge 2 and the core then sees a fresh setup phase, so an access that the host holds through a core reset completes at edge 4 outside W_SAFE, as specified under Clocks and resets, and only after W_SAFE ends in W_SAFE.

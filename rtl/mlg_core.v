@@ -1,7 +1,8 @@
 // Malegaon-AD core. Each channel runs ingest, encoder, hasher, learning
 // control and scorer in its own pipeline; the channels meet only at the
 // shared memory, the scrubber, telemetry and the host port. The reset
-// release is synchronized once here and fanned out to every unit.
+// arrives with its release already synchronized in mlg_top, which also hands
+// it to the wrapper, and is fanned out to every unit.
 module mlg_core #(
     parameter NUM_CHANNELS = 4,
     parameter BANK_DEPTH   = 4096
@@ -130,18 +131,11 @@ module mlg_core #(
   localparam NC = NUM_CHANNELS;
   localparam NCB = NUM_CHANNELS * NUM_BANKS;
 
-  // Reset release and time base
-  wire core_rst_n;
+  // Time base
   reg [STAMP_W-1:0] core_time;
 
-  mlg_reset_sync u_reset_sync (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .rst_n_out(core_rst_n)
-  );
-
-  always @(posedge clk or negedge core_rst_n) begin
-    if (!core_rst_n) core_time <= {STAMP_W{1'b0}};
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) core_time <= {STAMP_W{1'b0}};
     else core_time <= core_time + 1'b1;
   end
 
@@ -300,7 +294,7 @@ module mlg_core #(
 
       mlg_ingest u_ingest (
           .clk             (clk),
-          .rst_n           (core_rst_n),
+          .rst_n           (rst_n),
           .pix_tdata       (pix_tdata[PIX_BUS_W*ch+:PIX_BUS_W]),
           .pix_tuser       (pix_tuser[PIX_USER_W*ch+:PIX_USER_W]),
           .pix_tlast       (pix_tlast[ch]),
@@ -335,7 +329,7 @@ module mlg_core #(
 
       mlg_encoder u_encoder (
           .clk            (clk),
-          .rst_n          (core_rst_n),
+          .rst_n          (rst_n),
           .cfg_enable     (cfg_enable[ch]),
           .cfg_width_tiles(cfg_width_tiles[FRAME_TILES_W*ch+:FRAME_TILES_W]),
           .cfg_proj_seed  (cfg_proj_seed[PRNG_SEED_W*ch+:PRNG_SEED_W]),
@@ -364,7 +358,7 @@ module mlg_core #(
 
       mlg_hasher u_hasher (
           .clk           (clk),
-          .rst_n         (core_rst_n),
+          .rst_n         (rst_n),
           .cfg_enable    (cfg_enable[ch]),
           .cfg_hash_seed (cfg_hash_seed[PRNG_SEED_W*ch+:PRNG_SEED_W]),
           .cfg_bands     (cfg_bands[BAND_CNT_W*ch+:BAND_CNT_W]),
@@ -398,7 +392,7 @@ module mlg_core #(
           .BANK_DEPTH(BANK_DEPTH)
       ) u_learn (
           .clk                  (clk),
-          .rst_n                (core_rst_n),
+          .rst_n                (rst_n),
           .cfg_enable           (cfg_enable[ch]),
           .cfg_bands            (cfg_bands[BAND_CNT_W*ch+:BAND_CNT_W]),
           .cfg_kcode            (cfg_kcode[K_CODE_W*ch+:K_CODE_W]),
@@ -459,7 +453,7 @@ module mlg_core #(
 
       mlg_scorer u_scorer (
           .clk             (clk),
-          .rst_n           (core_rst_n),
+          .rst_n           (rst_n),
           .cfg_enable      (cfg_enable[ch]),
           .core_time       (core_time),
           .lrn_out_valid   (lrn_out_valid),
@@ -490,7 +484,7 @@ module mlg_core #(
       .BANK_DEPTH  (BANK_DEPTH)
   ) u_memory (
       .clk                  (clk),
-      .rst_n                (core_rst_n),
+      .rst_n                (rst_n),
       .mem_slot_table       (cfg_slot_table),
       .ch_req_valid         (ch_req_valid),
       .ch_req_ready         (ch_req_ready),
@@ -529,7 +523,7 @@ module mlg_core #(
       .BANK_DEPTH  (BANK_DEPTH)
   ) u_scrubber (
       .clk                  (clk),
-      .rst_n                (core_rst_n),
+      .rst_n                (rst_n),
       .cfg_scrub_en         (cfg_scrub_en),
       .cfg_scrub_interval   (cfg_scrub_interval),
       .cfg_enable           (cfg_enable),
@@ -560,7 +554,7 @@ module mlg_core #(
       .NUM_CHANNELS(NUM_CHANNELS)
   ) u_telemetry (
       .clk              (clk),
-      .rst_n            (core_rst_n),
+      .rst_n            (rst_n),
       .cfg_enable       (cfg_enable),
       .cfg_apid         (cfg_apid),
       .cfg_token_rate   (cfg_token_rate),
@@ -589,7 +583,7 @@ module mlg_core #(
       .BANK_DEPTH  (BANK_DEPTH)
   ) u_host (
       .clk                  (clk),
-      .rst_n                (core_rst_n),
+      .rst_n                (rst_n),
       .apb_paddr            (apb_paddr),
       .apb_psel             (apb_psel),
       .apb_penable          (apb_penable),

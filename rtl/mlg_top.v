@@ -136,6 +136,17 @@ module mlg_top #(
   input wire shiftwr;
   input wire updatewr;
 
+  // Core reset. The core and the wrapper's W_SAFE logic take the same
+  // synchronized release, so the wrapper never lets an APB access through to
+  // a core that is still in reset.
+  wire core_rst_n;
+
+  mlg_reset_sync u_reset_sync (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .rst_n_out(core_rst_n)
+  );
+
   // Core side of the boundary cells
   wire [NUM_CHANNELS*PIX_BUS_W-1:0] core_pix_tdata;
   wire [NUM_CHANNELS*PIX_USER_W-1:0] core_pix_tuser;
@@ -193,7 +204,7 @@ module mlg_top #(
       .BANK_DEPTH  (BANK_DEPTH)
   ) u_core (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(core_rst_n),
       .pix_tdata(core_pix_tdata),
       .pix_tuser(core_pix_tuser),
       .pix_tlast(core_pix_tlast),
@@ -252,6 +263,7 @@ module mlg_top #(
   ) u_wrapper (
       .clk(clk),
       .rst_n(rst_n),
+      .core_rst_n(core_rst_n),
       .wrck(wrck),
       .wrstn(wrstn),
       .wsi(wsi),

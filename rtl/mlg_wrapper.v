@@ -9,6 +9,7 @@ module mlg_wrapper #(
 ) (
     clk,
     rst_n,
+    core_rst_n,
     wrck,
     wrstn,
     wsi,
@@ -124,6 +125,7 @@ module mlg_wrapper #(
 
   input wire clk;
   input wire rst_n;
+  input wire core_rst_n;
 
   // Wrapper serial port
   input wire wrck;
@@ -298,10 +300,14 @@ module mlg_wrapper #(
   wire wrp_apb_penable_cell;
   wire wrp_apb_pready_held;
 
+  wire wrp_test_sel = wrp_in_test | wrp_out_test;
+
   mlg_wrapper_safe u_safe (
       .clk             (clk),
       .rst_n           (rst_n),
+      .core_rst_n      (core_rst_n),
       .wrp_safe_sel    (wrp_safe_sel),
+      .wrp_test_sel    (wrp_test_sel),
       .apb_psel_pin    (wrp_apb_psel_cell),
       .apb_penable_pin (wrp_apb_penable_cell),
       .apb_pready_core (core_apb_pready),

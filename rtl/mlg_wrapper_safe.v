@@ -5,7 +5,9 @@
 module mlg_wrapper_safe (
     input  wire clk,
     input  wire rst_n,
+    input  wire core_rst_n,
     input  wire wrp_safe_sel,
+    input  wire wrp_test_sel,
     input  wire apb_psel_pin,
     input  wire apb_penable_pin,
     input  wire apb_pready_core,
@@ -16,12 +18,12 @@ module mlg_wrapper_safe (
 );
 
   wire safe_active;
+  wire safe_force;
   reg  safe_apb_busy_r;
   reg  safe_apb_held_r;
 
-  // The synchronizer is set, not cleared, by rst_n. The forcing then covers
-  // the core's own reset release whichever synchronizer resolves first, and
-  // a W_SAFE select holds through a core reset without a gap.
+  // The synchronizer is set, not cleared, by rst_n, so a W_SAFE select holds
+  // through a core reset without a gap.
   mlg_sync #(
       .WIDTH      (1),
       .RESET_VALUE(1'b1)
@@ -32,16 +34,23 @@ module mlg_wrapper_safe (
       .sync_out(safe_active)
   );
 
+  // Through a core reset the forcing follows the core's own synchronized
+  // reset, because the synchronizer above may resolve the release of rst_n
+  // one edge earlier, and the APB replay must not reach a core still in
+  // reset. The test instructions turn the forcing off at once, since clk only
+  // pulses there and the core must see the WBR from the first pulse.
+  assign safe_force = (safe_active | ~core_rst_n) & ~wrp_test_sel;
+
   // APB hold and replay
-  wire safe_apb_hold = safe_active & ~safe_apb_busy_r;
-  wire safe_apb_replay = safe_apb_held_r & ~safe_apb_hold;
+  wire safe_apb_hold = safe_force & ~safe_apb_busy_r;
+  wire safe_apb_replay = safe_apb_held_r & ~safe_apb_hold & ~wrp_test_sel;
 
   assign apb_psel_core = apb_psel_pin & ~safe_apb_hold;
   assign apb_penable_core = apb_penable_pin & ~safe_apb_hold & ~safe_apb_replay;
   assign apb_pready_pin = apb_pready_core & ~safe_apb_hold & ~safe_apb_replay;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
       safe_apb_busy_r <= 1'b0;
       safe_apb_held_r <= 1'b1;
     end else begin
@@ -50,6 +59,6 @@ module mlg_wrapper_safe (
     end
   end
 
-  assign wrp_force = safe_active;
+  assign wrp_force = safe_force;
 
 endmodule

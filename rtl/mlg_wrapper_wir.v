@@ -35,11 +35,12 @@ module mlg_wrapper_wir (
   reg              wir_bypass_r;
   reg              wir_wso_r;
   reg              wir_safe_r;
+  reg              wir_in_test_r;
+  reg              wir_out_test_r;
 
   // Decode
   wire             wir_extest = (wir_instr_r == OP_WS_EXTEST);
   wire             wir_preload = (wir_instr_r == OP_WS_PRELOAD);
-  wire             wir_clamp = (wir_instr_r == OP_W_CLAMP);
   wire             wir_intest = (wir_instr_r == OP_WS_INTEST_RING);
   wire             wir_wbr_sel = wir_extest | wir_preload | wir_intest;
   wire             wir_data_sel = ~selectwir;
@@ -47,8 +48,8 @@ module mlg_wrapper_wir (
   assign wrp_wbr_shift_en = wir_data_sel & wir_wbr_sel & shiftwr;
   assign wrp_wbr_capture_en = wir_data_sel & (wir_extest | wir_intest) & capturewr;
   assign wrp_wbr_update_en = wir_data_sel & wir_wbr_sel & updatewr;
-  assign wrp_in_test = wir_intest;
-  assign wrp_out_test = wir_extest | wir_clamp;
+  assign wrp_in_test = wir_in_test_r;
+  assign wrp_out_test = wir_out_test_r;
   assign wrp_safe_sel = wir_safe_r;
 
   // WIR: the opcode enters at bit 2 and leaves from bit 0
@@ -78,6 +79,19 @@ module mlg_wrapper_wir (
       wir_safe_r <= 1'b0;
     end else if (selectwir & updatewr) begin
       wir_safe_r <= (wir_shift_r == OP_W_SAFE);
+    end
+  end
+
+  // The test selects also gate the W_SAFE forcing in the clk domain, so they
+  // come from flip-flops as well and stay free of decode glitches while the
+  // WIR changes between two functional instructions.
+  always @(posedge wrck or negedge wrstn) begin
+    if (!wrstn) begin
+      wir_in_test_r  <= 1'b0;
+      wir_out_test_r <= 1'b0;
+    end else if (selectwir & updatewr) begin
+      wir_in_test_r  <= (wir_shift_r == OP_WS_INTEST_RING);
+      wir_out_test_r <= (wir_shift_r == OP_WS_EXTEST) | (wir_shift_r == OP_W_CLAMP);
     end
   end
 

@@ -70,18 +70,21 @@ set_driving_cell -lib_cell sg13g2_buf_2 -pin X $driven_inputs
 set_load 0.010 [all_outputs]
 
 # Exceptions
-# rst_n asserts asynchronously and is released through the core's reset
-# synchronizer, and wrstn is the wrapper's own asynchronous reset, so
+# rst_n asserts asynchronously and is released through the reset
+# synchronizer in mlg_top, which feeds the core and the wrapper's W_SAFE
+# logic, and wrstn is the wrapper's own asynchronous reset, so
 # neither port has a timing relation to a clock.
 if {[llength $reset_ports] > 0} {
   set_false_path -from $reset_ports
 }
 
 # Every path between wrck and clk is a test-mode path or passes mlg_sync.
-# The W_SAFE select crosses through the synchronizer. The update stages
-# drive the core, and the capture stages sample it, only in WS_EXTEST,
-# WS_INTEST_RING and W_CLAMP, where the test controller gives one clk pulse
-# per update, so launch and capture never share a clock window.
+# The W_SAFE select crosses through the synchronizer. The test selects of
+# the WIR, which also turn the W_SAFE forcing off, change only while clk is
+# stopped. The update stages drive the core, and the capture stages sample
+# it, only in WS_EXTEST, WS_INTEST_RING and W_CLAMP, where the test
+# controller gives one clk pulse per update, so launch and capture never
+# share a clock window.
 if {$has_wrapper} {
   set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks wrck]
 }

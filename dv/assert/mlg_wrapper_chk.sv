@@ -84,6 +84,7 @@ module mlg_wrapper_chk #(
 ) (
     input logic                    clk,
     input logic                    rst_n,
+    input logic                    core_rst_n,
     input logic                    wrp_force,
     input logic                    wrp_in_test,
     input logic                    wrp_out_test,
@@ -173,19 +174,23 @@ module mlg_wrapper_chk #(
       !axi_arready && !axi_rvalid && !irq_error && !irq_event)
   else $error("wrapper: a valid, ready or interrupt reaches the pins in W_SAFE");
 
+  // The core sees the WBR in the test instructions from the first clk pulse
+  a_no_force_in_test :
+  assert property (@(posedge clk) !functional |-> !wrp_force)
+  else $error("wrapper: W_SAFE forcing in a test instruction");
+
+  // Held through a core reset until the core itself leaves it
+  a_force_in_reset :
+  assert property (@(posedge clk) functional && !core_rst_n |-> wrp_force && !core_apb_psel)
+  else $error("wrapper: forcing or APB hold released while the core is in reset");
+
   // APB: never take PSEL from an open access, and no access phase without
-  // setup. The core ignores APB until it leaves reset at the second edge
-  // after rst_n rises, so the checks start there.
-  logic [1:0] core_rst_sync;
+  // setup. The core ignores APB until it leaves reset, so the checks start
+  // at its own synchronized reset.
   logic apb_live;
   logic core_apb_open;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) core_rst_sync <= 2'b00;
-    else core_rst_sync <= {core_rst_sync[0], 1'b1};
-  end
-
-  assign apb_live = core_rst_sync[1] && functional;
+  assign apb_live = core_rst_n && functional;
   assign core_apb_open = core_apb_psel && !(core_apb_penable && core_apb_pready);
 
   a_apb_keep_open :
@@ -203,6 +208,12 @@ module mlg_wrapper_chk #(
       core_apb_psel
   ))
   else $error("wrapper: APB access phase without a setup phase at the core");
+
+  a_apb_setup_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_live && $past(
+      !core_rst_n
+  ) |-> !(core_apb_psel && core_apb_penable))
+  else $error("wrapper: APB access phase in the core's first cycle out of reset");
 
   c_safe_pending_stream :
   cover property (@(posedge clk) $rose(
@@ -234,6 +245,7 @@ bind mlg_wrapper mlg_wrapper_chk #(
 ) u_wrapper_chk (
     .clk             (clk),
     .rst_n           (rst_n),
+    .core_rst_n      (core_rst_n),
     .wrp_force       (wrp_force),
     .wrp_in_test     (wrp_in_test),
     .wrp_out_test    (wrp_out_test),

@@ -28,8 +28,12 @@ module tb;
       (OUT_W'(1) << 73) | (OUT_W'(1) << 80) | (OUT_W'(1) << 81) | (OUT_W'(1) << 153) |
       (OUT_W'(1) << 154) | (OUT_W'(1) << 155);
 
-  reg clk = 1'b0;
+  reg clk_free = 1'b0;
+  bit clk_stopped = 1'b0;
+  reg clk_pulse = 1'b0;
+  wire clk = clk_stopped ? clk_pulse : clk_free;
   reg rst_n = 1'b0;
+  wire core_rst_n;
   reg wrck = 1'b0;
   reg wrstn = 1'b0;
   reg wsi = 1'b0;
@@ -147,7 +151,7 @@ module tb;
   logic [2:0] shifted_opcode = OP_BYPASS;
   bit small_wso_bit;
 
-  always #(CLK_HALF) clk = ~clk;
+  always #(CLK_HALF) clk_free = ~clk_free;
   initial begin
     #1.3;
     forever #(WRCK_HALF) wrck = ~wrck;
@@ -158,6 +162,7 @@ module tb;
   ) u_dut (
       .clk             (clk),
       .rst_n           (rst_n),
+      .core_rst_n      (core_rst_n),
       .wrck            (wrck),
       .wrstn           (wrstn),
       .wsi             (wsi),
@@ -283,6 +288,7 @@ module tb;
   ) u_small (
       .clk(clk),
       .rst_n(rst_n),
+      .core_rst_n(core_rst_n),
       .wrck(wrck),
       .wrstn(wrstn),
       .wsi(wsi),
@@ -450,11 +456,23 @@ module tb;
     return v;
   endfunction
 
+  function automatic [IN_W-1:0] random_in();
+    logic [IN_W-1:0] v;
+    for (int i = 0; i < IN_W; i++) v[i] = 1'($urandom);
+    return v;
+  endfunction
+
+  function automatic [OUT_W-1:0] random_out();
+    logic [OUT_W-1:0] v;
+    for (int i = 0; i < OUT_W; i++) v[i] = 1'($urandom);
+    return v;
+  endfunction
+
   task automatic randomize_ports();
-    logic [ IN_W-1:0] pins;
-    logic [OUT_W-1:0] core;
-    for (int i = 0; i < IN_W; i++) pins[i] = 1'($urandom);
-    for (int i = 0; i < OUT_W; i++) core[i] = 1'($urandom);
+    drive_ports(random_in(), random_out());
+  endtask
+
+  task automatic drive_ports(input logic [IN_W-1:0] pins, input logic [OUT_W-1:0] core);
     {axi_rready, axi_arvalid, axi_arburst, axi_arsize, axi_arlen, axi_araddr, axi_arid,
      axi_bready, axi_wvalid, axi_wlast, axi_wstrb, axi_wdata, axi_awvalid, axi_awburst,
      axi_awsize, axi_awlen, axi_awaddr, axi_awid, apb_pprot, apb_pstrb, apb_pwdata,
@@ -592,24 +610,31 @@ module tb;
   // W_SAFE traffic. Every stream carries a sequence number on its data, so
   // a transfer seen on one side only shows up as a wrong number later.
 
-  bit traffic_on = 1'b0;
-  bit expect_safe_req = 1'b0;
-  bit expect_safe_meta = 1'b0;
-  bit expect_safe = 1'b0;
-  bit [1:0] core_rst_sync = 2'b00;
-  wire core_live = core_rst_sync[1];
+  bit  traffic_on = 1'b0;
+  bit  expect_safe_req = 1'b0;
+  bit  expect_safe_meta = 1'b0;
+  bit  expect_safe_sync = 1'b0;
+  wire core_live = core_rst_n;
+  wire expect_safe = expect_safe_sync || !core_live;
+
+  // The stand-in core leaves reset through the same synchronizer as mlg_top
+  // uses, which also feeds the wrapper
+  mlg_reset_sync u_core_reset (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .rst_n_out(core_rst_n)
+  );
 
   // W_SAFE timing rule: sampled at the first clk edge after the request
-  // changes, in force after the second, and in force during a core reset
+  // changes, in force after the second, and in force while the core is in
+  // reset
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       expect_safe_meta <= 1'b1;
-      expect_safe <= 1'b1;
-      core_rst_sync <= 2'b00;
+      expect_safe_sync <= 1'b1;
     end else begin
       expect_safe_meta <= expect_safe_req;
-      expect_safe <= expect_safe_meta;
-      core_rst_sync <= {core_rst_sync[0], 1'b1};
+      expect_safe_sync <= expect_safe_meta;
     end
   end
 
@@ -875,6 +900,172 @@ module tb;
     rst_n = 1'b1;
   endtask
 
+  // Test clocking: the controller stops clk and gives it single pulses
+  task automatic stop_clk();
+    @(negedge clk_free);
+    clk_stopped = 1'b1;
+  endtask
+
+  task automatic start_clk();
+    @(negedge clk_free);
+    clk_stopped = 1'b0;
+  endtask
+
+  task automatic pulse_clk();
+    #(CLK_HALF);
+    clk_pulse = 1'b1;
+    #(CLK_HALF);
+    clk_pulse = 1'b0;
+  endtask
+
+  // WS_INTEST_RING with clk stopped: before each of the first pulses the
+  // core sees the update stages, and each capture after a pulse holds what
+  // the core drives, with nothing forced
+  localparam [IN_W-1:0] IN_APB = (IN_W'(1) << 93) | (IN_W'(1) << 94);
+  localparam [OUT_W-1:0] OUT_APB = OUT_W'(1) << 70;
+
+  task automatic check_ring_pulses(input string where, input logic [WBR_L-1:0] stages);
+    logic [WBR_L-1:0] seen;
+    logic [WBR_L-1:0] want;
+    for (int pulse = 1; pulse <= 3; pulse++) begin
+      #1;
+      if (core_in_vec() !== stages[IN_W-1:0]) begin
+        fail($sformatf(
+             "%s: core inputs %h before clk pulse %0d, update stages %h",
+             where,
+             core_in_vec(),
+             pulse,
+             stages[IN_W-1:0]
+             ));
+      end
+      pulse_clk();
+      capture_wbr();
+      want = {core_out_vec(), pin_in_vec()};
+      shift_wbr(stages, seen);
+      if (seen !== want) begin
+        fail($sformatf(
+             "%s: capture after clk pulse %0d is %h, core outputs %h",
+             where,
+             pulse,
+             seen[WBR_L-1:IN_W],
+             want[WBR_L-1:IN_W]
+             ));
+      end
+    end
+  endtask
+
+  // Core reset release with an APB access waiting at the pins. The monitor
+  // counts edges from the release and checks that the core sees nothing of
+  // the access before it leaves reset, and a setup phase before the access
+  // phase.
+  bit release_on = 1'b0;
+  bit release_hold = 1'b0;
+  bit release_setup = 1'b0;
+  bit release_fired = 1'b0;
+  int release_edge = 0;
+  int release_done_edge = 0;
+  int unsigned release_pin_done = 0;
+  int unsigned release_core_done = 0;
+  int unsigned release_rounds = 0;
+
+  always @(posedge clk) begin
+    if (release_on) begin
+      release_edge = rst_n ? release_edge + 1 : 0;
+      if (!core_live && core_apb_psel) fail("core reset release: APB reaches the core in reset");
+      if (!core_live && (core_in_vec() & IN_HS) != '0)
+        fail("core reset release: a valid or ready reaches the core in reset");
+      if (release_hold && (core_apb_psel || (core_in_vec() & IN_HS) != '0))
+        fail("core reset release: the W_SAFE forcing has a gap");
+      if (core_live && core_apb_psel && !core_apb_penable) release_setup = 1'b1;
+      if (core_live && core_apb_psel && core_apb_penable) begin
+        if (!release_setup) fail("core reset release: APB access phase without a setup phase");
+        if (core_apb_pready) begin
+          release_setup = 1'b0;
+          release_core_done++;
+        end
+      end
+      release_fired = apb_psel && apb_penable && apb_pready;
+      if (release_fired) begin
+        if (!apb_pwrite && apb_prdata !== ~apb_pwdata) fail("core reset release: wrong read data");
+        release_pin_done++;
+        release_done_edge = release_edge;
+      end
+    end
+  end
+
+  // The master ends its access after the edge that completes it
+  always @(negedge clk) begin
+    if (release_on) begin
+      if (release_fired) begin
+        apb_psel = 1'b0;
+        apb_penable = 1'b0;
+        release_fired = 1'b0;
+      end
+      #1;
+      core_apb_pready  = core_live && core_apb_psel && core_apb_penable;
+      core_apb_prdata  = ~core_apb_pwdata;
+      core_apb_pslverr = 1'b0;
+    end
+  end
+
+  // late: 0 for a plain release, 1 when the core's reset synchronizer and 2
+  // when the W_SAFE synchronizer resolves it one edge late. A forced first
+  // stage stands in for the late resolution.
+  task automatic release_apart(input int late, input bit in_safe, input bit write);
+    int unsigned pins_before;
+    int unsigned core_before;
+    int cycles;
+    pins_before = release_pin_done;
+    core_before = release_core_done;
+    if (in_safe) begin
+      set_instr(OP_SAFE, OP_BYPASS);
+      wr_idle(1'b0, 1);
+    end
+    @(negedge clk);
+    rst_n = 1'b0;
+    release_hold = in_safe;
+    @(negedge clk);
+    apb_psel   = 1'b1;
+    apb_pwrite = write;
+    apb_paddr  = 12'($urandom);
+    apb_pwdata = $urandom;
+    @(negedge clk);
+    apb_penable = 1'b1;
+    repeat (2) @(negedge clk);
+    #2;
+    rst_n = 1'b1;
+    if (late == 1) force u_core_reset.rst_meta_r = 1'b0;
+    if (late == 2) force u_dut.u_safe.u_safe_sync.sync_meta_r = 1'b1;
+    @(posedge clk);
+    #1;
+    if (late == 1) release u_core_reset.rst_meta_r;
+    if (late == 2) release u_dut.u_safe.u_safe_sync.sync_meta_r;
+    if (in_safe) begin
+      repeat (8) @(negedge clk);
+      if (release_pin_done != pins_before) fail("core reset release: access completed in W_SAFE");
+      release_hold = 1'b0;
+      set_instr(OP_BYPASS, OP_SAFE);
+    end
+    cycles = 0;
+    while (release_pin_done == pins_before && cycles < 40) begin
+      @(negedge clk);
+      cycles++;
+    end
+    repeat (2) @(negedge clk);
+    if (release_pin_done != pins_before + 1 || release_core_done != core_before + 1) begin
+      fail($sformatf(
+           "core reset release %0d: %0d completions at the pins, %0d at the core",
+           late,
+           release_pin_done - pins_before,
+           release_core_done - core_before
+           ));
+    end
+    if (!in_safe && release_done_edge != (late == 0 ? 4 : 5)) begin
+      fail($sformatf("core reset release %0d: done at edge %0d", late, release_done_edge));
+    end
+    release_rounds++;
+  endtask
+
   // ---------------------------------------------------------------------
 
   logic [WBR_L-1:0] load_a;
@@ -1096,6 +1287,46 @@ module tb;
     $display(
         "tb_wrapper: %0d transfers, %0d APB accesses, %0d replays, %0d cycles in W_SAFE, %0d entries under traffic",
         transfers, apb_done, apb_replays, safe_cycles, entries_under_traffic);
+
+    // W_SAFE, then a test instruction with clk stopped. Every handshake cell
+    // and the APB select and enable are loaded high, so any forcing shows.
+    set_instr(OP_SAFE, OP_BYPASS);
+    wr_idle(1'b0, 2);
+    drive_ports(random_in() | IN_HS | IN_APB, random_out() | OUT_HS | OUT_APB);
+    #1;
+    if ((core_in_vec() & IN_HS) !== '0) fail("W_SAFE not in force before the test instruction");
+    stop_clk();
+    set_instr(OP_PRELOAD, OP_SAFE);
+    load_a = random_wbr() | {OUT_HS | OUT_APB, IN_HS | IN_APB};
+    shift_wbr(load_a, unload);
+    update_wbr();
+    set_instr(OP_INTEST, OP_PRELOAD);
+    check_ring_pulses("WS_INTEST_RING after W_SAFE", load_a);
+
+    // A core reset in WS_INTEST_RING forces nothing either
+    rst_n = 1'b0;
+    #1;
+    if (core_in_vec() !== load_a[IN_W-1:0])
+      fail("WS_INTEST_RING: core inputs forced in a core reset");
+    pulse_clk();
+    #1;
+    rst_n = 1'b1;
+    check_ring_pulses("WS_INTEST_RING after a core reset", load_a);
+    set_instr(OP_BYPASS, OP_INTEST);
+    start_clk();
+    core_reset();
+
+    // Core reset release resolved one edge apart by the two synchronizers,
+    // outside and inside W_SAFE, with an APB access waiting
+    drive_ports((random_in() | IN_HS) & ~IN_APB, random_out() & ~(OUT_HS | OUT_APB));
+    repeat (4) @(negedge clk);
+    release_on = 1'b1;
+    for (int round = 0; round < 12; round++) begin
+      release_apart(round % 3, round >= 6, round[0]);
+    end
+    release_on = 1'b0;
+    if (release_rounds != 12) fail($sformatf("only %0d core reset releases", release_rounds));
+    $display("tb_wrapper: %0d core reset releases with an APB access waiting", release_rounds);
 
     if (errors == 0) begin
       $display("PASS tb_wrapper");
