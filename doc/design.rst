@@ -153,13 +153,13 @@ Test wrapper
 
 ``mlg_top`` places ``mlg_core`` inside the P1500 wrapper. Every functional bit passes one ``mlg_wbr_cell``, which holds a shift flip-flop that also captures, an update flip-flop, and a multiplexer that hands on either the functional value or the update stage. The cells form a single chain, generated over two vectors that pack the inputs and the outputs in the order of the specification (439 cells in the default build, 376 in the small one). ``mlg_wrapper_wir`` holds the WIR, WBY and the serial output, decodes the instruction and gates the three enables. All of this runs on ``wrck`` and is reset by ``wrstn`` alone, so a core reset never loses the instruction.
 
-The test instructions switch the cell multiplexers straight from the WIR. We do not synchronize these selects, because in WS_EXTEST, WS_INTEST_RING and W_CLAMP the controller stops ``clk`` and pulses it once per update, so there is nothing for a synchronizer to resolve. The core has seen test values by then anyway and must be reset before functional use.
+The test instructions switch the cell multiplexers from two select flip-flops that are loaded at the WIR update, so no decode of the instruction bits can glitch while the WIR changes. We do not synchronize these selects, because in WS_EXTEST, WS_INTEST_RING and W_CLAMP the controller stops ``clk`` and pulses it once per update, so there is nothing for a synchronizer to resolve. The core has seen test values by then anyway and must be reset before functional use.
 
-W_SAFE is different, because it has to work with ``clk`` running under traffic. ``mlg_wrapper_safe`` passes its select through ``mlg_sync`` and drives one force signal that gates every valid and ready line on both sides of the wrapper. At any ``clk`` edge a handshake is therefore either allowed on both sides or on neither, and the AXI master and the core never disagree about a beat. The forcing sits on the core side of the cells, so in WS_INTEST_RING an output cell captures what the pins would show.
+W_SAFE is different, because it has to work with ``clk`` running under traffic. ``mlg_wrapper_safe`` passes its select through ``mlg_sync`` and drives one force signal that gates every valid and ready line on both sides of the wrapper. At any ``clk`` edge a handshake is therefore either allowed on both sides or on neither, and the AXI master and the core never disagree about a beat. The forcing sits on the core side of the cells, so in WS_INTEST_RING an output cell captures what the pins would show. The test selects also switch the forcing and the APB hold off, so in a test instruction the core sees the update stages from the first ``clk`` pulse, even right after W_SAFE or a core reset.
 
 APB has no valid and ready pair that could simply be cut. ``mlg_wrapper_safe`` keeps a flag that is set while the core has an access open (from the cycle in which it sees PSEL until PREADY in the access phase), and holds APB only while the flag is clear. When W_SAFE ends the hold drops at once, and for one cycle PENABLE is masked towards the core and PREADY towards the pins. A host that has been waiting in its access phase thus gives the core a proper setup phase followed by the access phase, and a write lands exactly once. For example, a write started two cycles after W_SAFE took effect completes at the second edge after W_SAFE ends.
 
-The W_SAFE synchronizer is set by ``rst_n`` rather than cleared. A core reset therefore turns the forcing on until the second edge after ``rst_n`` rises, when the core's own reset synchronizer lets the core go, and the two synchronizers may resolve a late release one edge apart without opening a gap. Outside W_SAFE nothing of this shows at the pins, because the core holds all its valid and ready outputs low in reset. The same mechanism gives an APB access that was open at the core when the reset came a fresh setup phase afterwards. ``wrstn`` does not touch the synchronizer: it only returns the WIR to WS_BYPASS, and the forcing then ends through the two ``clk`` edges like any instruction change, never in the middle of a cycle.
+The W_SAFE synchronizer is set by ``rst_n`` rather than cleared, and the forcing also stays on while the core's synchronized reset is low. That reset comes from the one reset synchronizer in ``mlg_top``, which feeds both the core and the wrapper. The hold therefore never ends while the core is still in reset, even when the two synchronizers resolve a late release one edge apart, and in W_SAFE no gap opens. Outside W_SAFE nothing of this shows at the pins, because the core holds all its valid and ready outputs low in reset. The same mechanism gives an APB access that was open at the core when the reset came a fresh setup phase afterwards. ``wrstn`` does not touch the synchronizer: it only returns the WIR to WS_BYPASS, and the forcing then ends through the two ``clk`` edges like any instruction change, never in the middle of a cycle.
 
 The paths from the ``wrck`` flip-flops into the ``clk`` domain and back (WIR to the cell multiplexers, update stages to the core, core outputs to the capture) are test-mode paths: they are static while ``clk`` runs freely and are used only with ``clk`` stopped. The only crossing in functional operation is the W_SAFE select into ``mlg_sync``. The constraints can therefore treat ``wrck`` and ``clk`` as asynchronous clock groups.
 
