@@ -1,7 +1,8 @@
 # No false absence of a live inserted signature, one channel of the small
-# build in any band, with host writes, against a memory that follows the
-# ordering rules: unbounded (k-induction, k = 8), and a cover run of 40
-# cycles that reaches the checks
+# build in any band, with host writes and a second channel's lookups, inserts
+# and clears outside the partition at the same bank, against a memory that
+# follows the ordering rules: unbounded (k-induction, k = 8), and a cover run
+# of 40 cycles that reaches the checks
 [tasks]
 prove
 cover

@@ -11,8 +11,11 @@
 // while the insert lives, must read one of these words and find the band
 // present, unless the word is uncorrectable or a host write has replaced it
 // since (the host and the channel are not ordered). Host writes to any word
-// of the bank are free. Scrub RMWs keep a word's content and other channels
-// never reach this partition, so neither appears here.
+// of the bank are free. A second channel reads, inserts and clears at the
+// same bank in any cycle the bank leaves free, at rows outside this
+// channel's partition while it is enabled, which is what the containment
+// proofs and the overlap check give. Its clears land in the same words as
+// ours. Scrub RMWs keep a word's content, so they do not appear here.
 module mlg_learn_presence_fv #(
     parameter int NUM_CHANNELS = 1,
     parameter int BANK_DEPTH   = 1024
@@ -50,6 +53,13 @@ module mlg_learn_presence_fv #(
     // Host writes at the watched bank
     input logic       fv_host_grant,
     input logic [9:0] fv_host_row,
+
+    // Second channel at the watched bank
+    input logic       fv_other_grant,
+    input logic       fv_other_rmw,
+    input logic [9:0] fv_other_row,
+    input logic       fv_other_clear,
+    input logic [9:0] fv_other_clear_row,
 
     // Choice of the watched band and insert
     input logic [2:0] fv_band,
@@ -354,8 +364,10 @@ module mlg_learn_presence_fv #(
     same_insert && grant_row == now_shadow_word, same_insert && grant_row == now_active_word
   };
   assign wipe = {
-    clr_req_ready[fv_band] && clear_row == now_shadow_word,
-    clr_req_ready[fv_band] && clear_row == now_active_word
+    clr_req_ready[fv_band] && clear_row == now_shadow_word ||
+        fv_other_clear && fv_other_clear_row == now_shadow_word,
+    clr_req_ready[fv_band] && clear_row == now_active_word ||
+        fv_other_clear && fv_other_clear_row == now_active_word
   };
 
   // A host write replaces a word with data we do not know
@@ -375,6 +387,23 @@ module mlg_learn_presence_fv #(
 
   // Host writes take write halves, apart from the channel's reads and clears
   always_comb assume (!(fv_host_grant && (grant[fv_band] || fv_clr_grant[fv_band])));
+
+  // One read or one write of the bank per cycle, and the second channel
+  // outside this partition. An insert RMW of the second channel only adds
+  // bits to its own word, so it leaves the model as it is.
+  logic [ROW_W:0] part_end;
+  assign part_end = {1'b0, part_row} + ({1'b0, half_rows} << 1);
+  always_comb begin
+    assume (!(fv_other_grant && (grant[fv_band] || fv_clr_grant[fv_band] || fv_host_grant ||
+                                 fv_other_clear)));
+    assume (!(fv_other_clear && (grant[fv_band] || fv_clr_grant[fv_band] || fv_host_grant)));
+    if (cfg_enable) begin
+      if (fv_other_grant) assume (fv_other_row < part_row || {1'b0, fv_other_row} >= part_end);
+      if (fv_other_clear) begin
+        assume (fv_other_clear_row < part_row || {1'b0, fv_other_clear_row} >= part_end);
+      end
+    end
+  end
 
   // Later tile with the same index and positions
   logic check;
@@ -639,14 +668,36 @@ module mlg_learn_presence_fv #(
     end
   end
 
+  // Writes of the second channel and the host while the insert lives
+  logic other_insert_q;
+  logic other_clear_q;
+  logic host_write_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      other_insert_q <= 1'b0;
+      other_clear_q  <= 1'b0;
+      host_write_q   <= 1'b0;
+    end else if (arm) begin
+      other_insert_q <= 1'b0;
+      other_clear_q  <= 1'b0;
+      host_write_q   <= 1'b0;
+    end else begin
+      if (fv_other_grant && fv_other_rmw) other_insert_q <= 1'b1;
+      if (fv_other_clear) other_clear_q <= 1'b1;
+      if (fv_host_grant) host_write_q <= 1'b1;
+    end
+  end
+
   // Reachability: a lookup of the shadow copy after a swap in another band
   // than 0, one of an uncorrectable word, one of a word the host replaced,
+  // one after the second channel inserted and cleared and the host wrote,
   // and a band found present after a swap
   always_comb begin
     if (rst_n && check) begin
       cover (swaps_now == 3'd1 && !unc_now[1] && fv_band != 3'd0);
       cover (swaps_now == 3'd0 && unc_now[0]);
       cover (host_now[live_index]);
+      cover (other_insert_q && other_clear_q && host_write_q && set_now[live_index]);
     end
     if (rst_n && cfg_enable && known_q && u_learn.lrn_state_r == ST_LOOKUP && u_learn.lrn_look_wait_r == '0) begin
       cover (u_learn.lrn_present_s2[fv_band] && arm_swaps == 2'd1);
