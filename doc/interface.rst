@@ -306,7 +306,7 @@ The frame in which the swap is taken is the first frame of the hold-off, and STA
 
 Disable and enable. A taken swap completes even if the channel is disabled while it waits for the old frame's inserts to land. Disabling a channel ends its hold-off, because the channel cannot be enabled again before its clear has landed. The first frame after the channel is enabled again therefore has shadow inserts if its AGING setting is on and no swap is taken at it, and STATUS.SHADOW_ON follows at that frame's first item. A deferred swap stays pending across the disable, as does a SWAP request that no frame has sampled, and it is taken at the first frame boundary after the enable whose frame has AGING set. The active half and the count of frames for PERIOD are kept. A frame dropped by the disable does not count for PERIOD.
 
-If the clear has still not landed when shadow inserts resume, which needs a slot table that gives the channel less than the default supply, the first tile of that frame waits for it. A signature inserted during the hold-off lives until the next swap, and one inserted later lives until the swap after that. This is what "live" means in the no-false-absence property.
+If the clear has still not landed when shadow inserts resume, the first tile of that frame waits for it. This cannot happen with a legal slot table (see Global block), because such a table gives every channel at least the three slots of the default supply. A signature inserted during the hold-off lives until the next swap, and one inserted later lives until the swap after that. This is what "live" means in the no-false-absence property.
 
 Memory access and ordering
 --------------------------
@@ -361,7 +361,7 @@ Every grant is decided in the cycle before it, from the requests present in that
 
 A channel whose request is refused at its own slot because its word is in the interlock table holds that word. No scrub RMW or host write to it is granted until the channel's request has been granted or dropped. Without this rule a scrub RMW granted between two of the channel's slots could refuse it again.
 
-Service bound. Let G be the largest distance in slots between consecutive slots of a channel in the table (G = 6 in the reset table). A channel's request at the head of its queue for a bank is granted within 2G + 1 cycles, counting the cycle of the grant, if its word is not in the interlock table at its own slot, and within 4G + 1 cycles otherwise. The extra cycle is that of a request raised in the read cycle of its own slot, which the decision for that slot has not seen. The reset table gives 13 and 25 cycles. The bound needs every owner's slots to be at least three slots apart, as they are in the reset table, because an entry stays in the interlock table for about three slots: when one owner has two slots closer together, a single entry can refuse it at both, and the wait can exceed 4G + 1. Scrubber and host requests are served within the same bounds, with G taken over their own slots (21 and 41 cycles with the reset table), as long as no channel request of any kind is for the same word in the slots before theirs and, for the host, the scrubber reads that word at most once while the host waits. When a channel does, they wait for its write and for the channel's hold, which the memory testbench has seen stretch the wait to 46 cycles for the scrubber and 87 for the host.
+Service bound. Let G be the largest distance in slots between consecutive slots of a channel in the table (G = 6 in the reset table). A channel's request at the head of its queue for a bank is granted within 2G + 1 cycles, counting the cycle of the grant, if its word is not in the interlock table at its own slot, and within 4G + 1 cycles otherwise. The extra cycle is that of a request raised in the read cycle of its own slot, which the decision for that slot has not seen. The reset table gives 13 and 25 cycles. For a request that waits across a change of the table, G is taken over the last wheel of the old table followed by the first wheel of the new one, which can be larger than either table's own G (9 when the reset table is followed by itself rotated by nine slots). The bound needs every owner's slots to be at least three slots apart, which the slot table register enforces (see Global block), because an entry stays in the interlock table for about three slots: when one owner has two slots closer together, a single entry can refuse it at both, and the wait can exceed 4G + 1. Scrubber and host requests are served within the same bounds, with G taken over their own slots (21 and 41 cycles with the reset table), as long as no channel request of any kind is for the same word in the slots before theirs and, for the host, the scrubber reads that word at most once while the host waits. When a channel does, they wait for its write and for the channel's hold, which the memory testbench has seen stretch the wait to 46 cycles for the scrubber and 87 for the host.
 
 Ordering rules
 ~~~~~~~~~~~~~~
@@ -496,11 +496,11 @@ Frames in flight
 
 A frame is in flight from the cycle in which ingest accepts its pixel (W - 1, 15), which gives it a record, until telemetry takes its summary from the scorer. Each frame in flight holds at most one entry in each of two queues of four entries. The encoder's marker queue holds the frame's end or abort marker until the marker leaves the encoder, and the channel's decision queue in telemetry holds the frame's send decision until the summary is taken.
 
-In normal operation a frame's summary is taken before the next frame of the channel gets its record, so at most one frame is in flight. The next frame needs 16 lines of W pixels of its own before it has a record, which take at least 16 * W = 256 * (W / 16) cycles, 256 cycles for the smallest frame. The summary of a frame is taken at most 256 * (W / 16 - 1) + D cycles after its last pixel. Its last tile row is ready at the last pixel, pacing releases the row's last tile 256 * (W / 16 - 1) cycles later, and D covers the projection of that tile, its tile-to-score latency of at most 64 cycles and the end marker's way to telemetry. D stays well below 256 cycles as long as learning control takes less than 256 cycles per tile, so that tiles never queue behind each other. Any slot table with G of at most 6 (see Memory access and ordering) guarantees this: a tile needs at most three accesses per bank in turn, a lookup and two inserts, each granted within 4G + 1 = 25 cycles, and such a table gives the channel at least the three slots of the default supply, so no tile waits for a clear.
+In normal operation a frame's summary is taken before the next frame of the channel gets its record, so at most one frame is in flight. The next frame needs 16 lines of W pixels of its own before it has a record, which take at least 16 * W = 256 * (W / 16) cycles, 256 cycles for the smallest frame. The summary of a frame is taken at most 256 * (W / 16 - 1) + D cycles after its last pixel. Its last tile row is ready at the last pixel, pacing releases the row's last tile 256 * (W / 16 - 1) cycles later, and D covers the projection of that tile, its tile-to-score latency of at most 64 cycles and the end marker's way to telemetry. D stays well below 256 cycles as long as learning control takes less than 256 cycles per tile, so that tiles never queue behind each other. Every legal slot table (G at most 6, see Global block) guarantees this: a tile needs at most three accesses per bank in turn, a lookup and two inserts, each granted within 4G + 1 = 25 cycles, and such a table gives the channel at least the three slots of the default supply, so no tile waits for a clear.
 
 Telemetry never holds the scorer back for the downlink. With ``tlm_tready`` low, summaries are still taken as they come and dropped as backpressure drops, so a stalled downlink cannot fill either queue, however long it lasts.
 
-Only a long stall of learning control can hold summaries back, such as a tile that waits for a clear (see Aging) or a channel that a slot table starves of memory slots. To keep both queues within their depth in that case too, ingest limits the frames in flight to four. When ingest accepts pixel (W - 1, 15) of a frame while four frames of the channel are in flight, it drops the frame there. The pixel is not used, the frame gets no record (no tiles, marker, token decision, summary or packet), ingest drops pixels up to the next SOF, ERR_PIPE.OVERRUN counts the frame and the OVERRUN cause is set. No frame error is counted. A summary taken by telemetry in an earlier cycle than the one in which the pixel is accepted no longer counts. The count restarts at zero when the channel is disabled. A disable also empties the channel's marker queue and decision queue, and records that reach telemetry while the channel is disabled are taken and dropped, so no summary of a frame from before the disable is paired with a later decision. The watchdog only aborts the frame in ingest, so every frame in flight still sends its summary and leaves the count as usual. Neither queue can overflow, so no summary is lost or paired with another frame's decision. Whether the limit is reached depends on memory timing, and with a slot table of G at most 6 it is never reached.
+Only a long stall of learning control could hold summaries back, such as a tile that waits for a clear (see Aging) or a channel starved of memory slots, and a legal slot table rules both out. To keep both queues within their depth even then, ingest limits the frames in flight to four. When ingest accepts pixel (W - 1, 15) of a frame while four frames of the channel are in flight, it drops the frame there. The pixel is not used, the frame gets no record (no tiles, marker, token decision, summary or packet), ingest drops pixels up to the next SOF, ERR_PIPE.OVERRUN counts the frame and the OVERRUN cause is set. No frame error is counted. A summary taken by telemetry in an earlier cycle than the one in which the pixel is accepted no longer counts. The count restarts at zero when the channel is disabled. A disable also empties the channel's marker queue and decision queue, and records that reach telemetry while the channel is disabled are taken and dropped, so no summary of a frame from before the disable is paired with a later decision. The watchdog only aborts the frame in ingest, so every frame in flight still sends its summary and leaves the count as usual. Neither queue can overflow, so no summary is lost or paired with another frame's decision. Whether the limit is reached depends on memory timing, and with a legal slot table it is never reached.
 
 Packet format
 ~~~~~~~~~~~~~
@@ -542,7 +542,7 @@ The sequence count counts the packets of the channel built before this one, modu
 Registers
 ---------
 
-The APB4 port reaches 32-bit registers at word-aligned byte offsets in a 4 KB space. The global block sits at 0x000 and channel c has its own block at 0x100 + 0x100 * c. Offsets of channels that the build does not have, unused offsets and unaligned addresses read as zero and ignore writes, with PSLVERR low. Every access completes with PREADY high in its first access-phase cycle, so APB accesses take exactly two cycles. The exceptions are an access that began before the core left reset, and one that begins in the core's first cycle out of reset when the release was too close to a ``clk`` edge to resolve (see Clocks and resets and Wrapper reset). PSTRB is ignored: every write writes the whole register. PPROT is ignored.
+The APB4 port reaches 32-bit registers at word-aligned byte offsets in a 4 KB space. The global block sits at 0x000 and channel c has its own block at 0x100 + 0x100 * c. Offsets of channels that the build does not have, unused offsets and unaligned addresses read as zero and ignore writes, with PSLVERR low. Every access completes with PREADY high in its first access-phase cycle, so APB accesses take exactly two cycles. The exceptions are an access that began before the core left reset, and one that begins in the core's first cycle out of reset when the release was too close to a ``clk`` edge to resolve (see Clocks and resets and Wrapper reset). PSTRB is ignored: every write writes the whole register. PPROT is ignored. As APB requires, PADDR, PWRITE and PWDATA must stay the same from the setup phase to the end of the access, because a write is checked in its setup phase and performed at the end of its access phase.
 
 A written value takes effect at the clock edge that ends the access phase. "TMR" in the tables below means the field is held in three copies with a majority vote and refresh. Every configuration field and every persistent control state is TMR-held. A vote that corrects a disagreeing copy increments TMR_FIXES and sets the TMR error cause.
 
@@ -553,7 +553,8 @@ A write that is refused is ignored as a whole and answered with PSLVERR high, an
 * a write of a locked field of channel c while the channel is enabled or busy (locked fields are marked L),
 * a write of an out-of-range value (the table gives each field's range),
 * setting CTRL.ENABLE when the initial clear has not finished, when the channel is busy, or when the channel's partition is misaligned, runs past the memory, or overlaps the partition of another channel that is enabled or busy,
-* setting CTRL.CLEAR while the channel is enabled or busy, or together with ENABLE.
+* setting CTRL.CLEAR while the channel is enabled or busy, together with ENABLE, or when the channel's partition is misaligned, runs past the memory, or overlaps the partition of another channel that is enabled or busy, because the clear would then write outside the partition or into another channel's filter,
+* a write of SLOT_TABLE1 that would make a slot table that is not legal (see Global block).
 
 A write of CTRL that clears ENABLE while keeping other fields is accepted. Writing CTRL with ENABLE already set and unchanged is accepted, and its SOF-sampled fields (S) change.
 
@@ -594,13 +595,13 @@ Global block
      - 31:0
      - RW TMR
      - 0x10543210
-     - Owners of slots 0 to 7, four bits each, slot s in bits 4s+3:4s
+     - Owners of slots 0 to 7 of the next table, four bits each, slot s in bits 4s+3:4s
    * - 0x14
      - SLOT_TABLE1
      - 31:0
      - RW TMR
      - 0x32105432
-     - Owners of slots 8 to 15
+     - Owners of slots 8 to 15. A write makes the next table the table in use, or is refused (see below)
    * - 0x18
      - SCRUB_CTRL
      - 15:0, 16
@@ -662,7 +663,15 @@ Global block
      - 0
      - AXI bursts answered with SLVERR
 
-Slot owner codes are 0 to 3 for channels, 4 for the scrubber, 5 for the host and 15 for none. Codes 6 to 14 and channels the build does not have are treated as none. Writes are accepted at any time and take effect at the next start of the wheel.
+Slot owner codes are 0 to 3 for channels, 4 for the scrubber, 5 for the host and 15 for none. Codes 6 to 14 and channels the build does not have are treated as none.
+
+The table is changed in two writes. A write of SLOT_TABLE0 only stores the low half of the next table. A write of SLOT_TABLE1 checks the table that its value makes with SLOT_TABLE0 and, if that table is legal, makes it the current table. The memory samples the current table two cycles before the end of each wheel (see Memory access and ordering), so a new table is used from the start of the next wheel, or of the one after if the write lands in the last two cycles of a wheel. A table is legal when it meets these rules, in which only the channels of the build, the scrubber and the host count and unowned slots have no rule:
+
+* every channel of the build owns a slot in any six consecutive slots round the wheel (G is at most 6, so the channel owns at least three slots),
+* the scrubber owns at least one slot, and the host one or two,
+* any two slots of one owner are at least three slots apart round the wheel (slots 15 and 1 are two apart, so one owner cannot have both).
+
+A write of SLOT_TABLE1 that makes an illegal table is refused, and the current table stays as it was. Both writes are accepted at any time. A read of SLOT_TABLE0 returns the value last written to it, and a read of SLOT_TABLE1 the high half of the current table. The low half of the current table is what SLOT_TABLE0 held at the last accepted write of SLOT_TABLE1, or its reset value. For example, writing SLOT_TABLE0 = 0x10543210 and then SLOT_TABLE1 = 0x32105433 is refused, because channel 3 would own slots 8 and 9 and channel 2 would have a gap of 12 slots, and SLOT_TABLE0 still reads 0x10543210 afterwards.
 
 Channel block
 ~~~~~~~~~~~~~

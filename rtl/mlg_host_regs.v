@@ -148,13 +148,19 @@ module mlg_host_regs #(
 
   // Global TMR registers
   localparam NUM_GLOBAL_TMR = 5;
-  localparam FIX_SLOT_TABLE0 = 0;
-  localparam FIX_SLOT_TABLE1 = 1;
+  localparam FIX_SLOT_NEXT = 0;
+  localparam FIX_SLOT_TABLE = 1;
   localparam FIX_SCRUB_CTRL = 2;
   localparam FIX_ERR_ENABLE = 3;
   localparam FIX_EVT_ENABLE = 4;
   localparam SCRUB_CTRL_W = 17;
   localparam [SCRUB_CTRL_W-1:0] SCRUB_CTRL_RESET = {1'b1, SCRUB_INTERVAL_RESET};
+
+  // Slot table rules
+  localparam SLOT_SPACING_MIN = 3;
+  localparam CHANNEL_GAP_MAX = 6;
+  localparam SLOT_COUNT_W = 5;
+  localparam [SLOT_COUNT_W-1:0] HOST_SLOTS_MAX = 5'd2;
 
   // Global counters
   localparam NUM_COUNTERS = 7;
@@ -343,7 +349,79 @@ module mlg_host_regs #(
     end
   end
 
-  wire hst_global_bad = (hst_offset == REG_SCRUB_CTRL) & (hst_wd_interval < SCRUB_INTERVAL_MIN);
+  // Slot table legality
+  // A SLOT_TABLE1 write is checked here, in its setup phase, as the table it
+  // makes with the stored low half. The arbiter's service bound needs the
+  // channels' slots at most CHANNEL_GAP_MAX apart and every owner's slots at
+  // least SLOT_SPACING_MIN apart, and the host share is bounded.
+  wire [REG_DATA_W-1:0] hst_slot_next_q;
+  wire [SLOT_TABLE_W-1:0] hst_slot_candidate = {apb_pwdata, hst_slot_next_q};
+  wire [NUM_SLOTS-1:0] hst_slot_crowded;
+  wire [NC*NUM_SLOTS-1:0] hst_channel_match;
+  wire [NUM_SLOTS-1:0] hst_scrub_match;
+  wire [NUM_SLOTS-1:0] hst_host_match;
+  wire [NC-1:0] hst_channel_spread;
+
+  genvar slot;
+  genvar step;
+  generate
+    for (slot = 0; slot < NUM_SLOTS; slot = slot + 1) begin : g_slot
+      wire [SLOT_OWNER_W-1:0] hst_owner = hst_slot_candidate[slot*SLOT_OWNER_W+:SLOT_OWNER_W];
+      wire hst_requester = (hst_owner < NC) | (hst_owner == OWNER_SCRUB) | (hst_owner == OWNER_HOST);
+      wire [SLOT_SPACING_MIN-1:1] hst_repeat;
+
+      for (step = 1; step < SLOT_SPACING_MIN; step = step + 1) begin : g_step
+        localparam AHEAD = (slot + step) % NUM_SLOTS;
+
+        assign hst_repeat[step] = hst_owner == hst_slot_candidate[AHEAD*SLOT_OWNER_W+:SLOT_OWNER_W];
+      end
+
+      assign hst_slot_crowded[slot] = hst_requester & (|hst_repeat);
+      assign hst_scrub_match[slot]  = hst_owner == OWNER_SCRUB;
+      assign hst_host_match[slot]   = hst_owner == OWNER_HOST;
+
+      for (ch = 0; ch < NC; ch = ch + 1) begin : g_channel
+        assign hst_channel_match[ch*NUM_SLOTS+slot] = hst_owner == ch;
+      end
+    end
+
+    // Every run of CHANNEL_GAP_MAX slots holds each channel
+    for (ch = 0; ch < NC; ch = ch + 1) begin : g_spread
+      wire [NUM_SLOTS-1:0] hst_covered;
+
+      for (slot = 0; slot < NUM_SLOTS; slot = slot + 1) begin : g_run
+        wire [CHANNEL_GAP_MAX-1:0] hst_run;
+
+        for (step = 0; step < CHANNEL_GAP_MAX; step = step + 1) begin : g_step
+          localparam AT = (slot + step) % NUM_SLOTS;
+
+          assign hst_run[step] = hst_channel_match[ch*NUM_SLOTS+AT];
+        end
+
+        assign hst_covered[slot] = |hst_run;
+      end
+
+      assign hst_channel_spread[ch] = &hst_covered;
+    end
+  endgenerate
+
+  // Host slots
+  reg     [SLOT_COUNT_W-1:0] hst_host_slots;
+  integer                    count;
+
+  always @(*) begin
+    hst_host_slots = {SLOT_COUNT_W{1'b0}};
+    for (count = 0; count < NUM_SLOTS; count = count + 1) begin
+      hst_host_slots = hst_host_slots + {{(SLOT_COUNT_W - 1) {1'b0}}, hst_host_match[count]};
+    end
+  end
+
+  wire hst_host_share_ok = (hst_host_slots != {SLOT_COUNT_W{1'b0}}) &
+      (hst_host_slots <= HOST_SLOTS_MAX);
+  wire hst_slot_legal = (&hst_channel_spread) & (|hst_scrub_match) & hst_host_share_ok &
+      ~(|hst_slot_crowded);
+  wire hst_global_bad = ((hst_offset == REG_SCRUB_CTRL) & (hst_wd_interval < SCRUB_INTERVAL_MIN)) |
+      ((hst_offset == REG_SLOT_TABLE1) & ~hst_slot_legal);
   wire hst_ctrl_hit = hst_sel_any_ch & (hst_offset == REG_CH_CTRL);
   wire [REG_DATA_W-1:0] hst_global_word;
 
@@ -420,34 +498,37 @@ module mlg_host_regs #(
   assign hst_rd_offset = hst_offset;
 
   // Global registers
-  wire hst_global_wr = hst_write_ok & hst_sel_global_r;
+  // A global write can only be refused for its value, so its enable leaves
+  // out the channel lock terms and stays off the live busy inputs.
+  wire hst_global_wr = hst_write & hst_sel_global_r & ~hst_bad_value_r;
   wire [NUM_GLOBAL_TMR-1:0] hst_global_fix;
   wire [SCRUB_CTRL_W-1:0] hst_scrub_ctrl_q;
   wire [IRQ_ERR_W-1:0] hst_err_enable_q;
   wire [IRQ_EVT_W-1:0] hst_evt_enable_q;
 
+  // Slot tables: the next low half, and the table in use
   mlg_tmr_reg #(
       .WIDTH      (REG_DATA_W),
       .RESET_VALUE(SLOT_TABLE_RESET[0+:REG_DATA_W])
-  ) u_slot_table0 (
+  ) u_slot_next (
       .clk        (clk),
       .rst_n      (rst_n),
       .tmr_wr_en  (hst_global_wr & (hst_offset_r == REG_SLOT_TABLE0)),
       .tmr_wr_data(apb_pwdata),
-      .tmr_q      (cfg_slot_table[0+:REG_DATA_W]),
-      .tmr_fix    (hst_global_fix[FIX_SLOT_TABLE0])
+      .tmr_q      (hst_slot_next_q),
+      .tmr_fix    (hst_global_fix[FIX_SLOT_NEXT])
   );
 
   mlg_tmr_reg #(
-      .WIDTH      (REG_DATA_W),
-      .RESET_VALUE(SLOT_TABLE_RESET[REG_DATA_W+:REG_DATA_W])
-  ) u_slot_table1 (
+      .WIDTH      (SLOT_TABLE_W),
+      .RESET_VALUE(SLOT_TABLE_RESET)
+  ) u_slot_table (
       .clk        (clk),
       .rst_n      (rst_n),
       .tmr_wr_en  (hst_global_wr & (hst_offset_r == REG_SLOT_TABLE1)),
-      .tmr_wr_data(apb_pwdata),
-      .tmr_q      (cfg_slot_table[REG_DATA_W+:REG_DATA_W]),
-      .tmr_fix    (hst_global_fix[FIX_SLOT_TABLE1])
+      .tmr_wr_data({apb_pwdata, hst_slot_next_q}),
+      .tmr_q      (cfg_slot_table),
+      .tmr_fix    (hst_global_fix[FIX_SLOT_TABLE])
   );
 
   mlg_tmr_reg #(
@@ -624,7 +705,7 @@ module mlg_host_regs #(
         hst_global_mux[STATUS_ENABLED_LSB+:MAX_CHANNELS] = hst_enabled_all;
         hst_global_mux[STATUS_BUSY_LSB+:MAX_CHANNELS] = hst_busy_all;
       end
-      REG_SLOT_TABLE0: hst_global_mux = cfg_slot_table[0+:REG_DATA_W];
+      REG_SLOT_TABLE0: hst_global_mux = hst_slot_next_q;
       REG_SLOT_TABLE1: hst_global_mux = cfg_slot_table[REG_DATA_W+:REG_DATA_W];
       REG_SCRUB_CTRL: hst_global_mux[SCRUB_CTRL_W-1:0] = hst_scrub_ctrl_q;
       REG_IRQ_ERR_STATUS: hst_global_mux[IRQ_ERR_W-1:0] = hst_err_status_r;

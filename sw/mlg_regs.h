@@ -38,6 +38,16 @@
 #define MLG_SLOT_HOST 5u
 #define MLG_SLOT_NONE 15u
 
+/* Write SLOT_TABLE0 (slots 0 to 7) first. The SLOT_TABLE1 write (slots 8 to
+   15) installs the whole table, or is refused with the CONFIG cause unless
+   every channel owns a slot in any MLG_SLOT_CHANNEL_RUN consecutive slots,
+   the scrubber owns a slot, the host one or two, and no owner's slots are
+   closer than MLG_SLOT_SPACING_MIN round the wheel. */
+#define MLG_SLOT_SPACING_MIN 3u
+#define MLG_SLOT_CHANNEL_RUN 6u
+#define MLG_SLOT_HOST_MAX 2u
+#define MLG_SLOT_FIELD(slot, owner) (((uint32_t)(owner) & 0xFu) << (4u * ((uint32_t)(slot) & 7u)))
+
 #define MLG_SCRUB_INTERVAL(v) ((uint32_t)(v) & 0xFFFFu)
 #define MLG_SCRUB_ENABLE (1u << 16)
 

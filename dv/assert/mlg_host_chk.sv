@@ -5,6 +5,7 @@ module mlg_host_chk #(
 ) (
     input logic                            clk,
     input logic                            rst_n,
+    input logic [                    11:0] apb_paddr,
     input logic                            apb_psel,
     input logic                            apb_penable,
     input logic                            apb_pwrite,
@@ -38,7 +39,8 @@ module mlg_host_chk #(
     input logic [                     7:0] hst_rsp_valid,
     input logic [        NUM_CHANNELS-1:0] cfg_enable,
     input logic [        NUM_CHANNELS-1:0] hst_clear_start,
-    input logic                            scb_init_done
+    input logic                            scb_init_done,
+    input logic [                    63:0] cfg_slot_table
 );
 
   localparam NUM_BANKS = 8;
@@ -157,6 +159,67 @@ module mlg_host_chk #(
       axi_rid
   ))
   else $error("host: R changed before it was taken");
+
+  // Slot table in use: each channel of the build owns a slot in every six
+  // consecutive slots, the scrubber owns one or more and the host one or two,
+  // and no two slots of one owner are closer than three round the wheel
+  localparam logic [11:0] SLOT_TABLE1_ADDR = 12'h014;
+  localparam int SLOT_SPACING = 3;
+  localparam int SLOT_RUN = 6;
+
+  function automatic logic slot_owner_counts(input logic [3:0] code);
+    return code < NUM_CHANNELS || code == 4'd4 || code == 4'd5;
+  endfunction
+
+  function automatic logic slot_table_legal(input logic [63:0] table_bits);
+    int   scrub_slots;
+    int   host_slots;
+    logic seen;
+    scrub_slots = 0;
+    host_slots  = 0;
+    for (int a = 0; a < 16; a++) begin
+      if (table_bits[4*a+:4] == 4'd4) scrub_slots++;
+      if (table_bits[4*a+:4] == 4'd5) host_slots++;
+      for (int step = 1; step < SLOT_SPACING; step++) begin
+        if (slot_owner_counts(
+                table_bits[4*a+:4]
+            ) && table_bits[4*((a+step)%16)+:4] == table_bits[4*a+:4])
+          return 1'b0;
+      end
+    end
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      for (int start = 0; start < 16; start++) begin
+        seen = 1'b0;
+        for (int step = 0; step < SLOT_RUN; step++) begin
+          if (table_bits[4*((start+step)%16)+:4] == 4'(c)) seen = 1'b1;
+        end
+        if (!seen) return 1'b0;
+      end
+    end
+    return scrub_slots >= 1 && host_slots >= 1 && host_slots <= 2;
+  endfunction
+
+  logic slot_table_ok;
+  logic slot_table1_taken;
+  assign slot_table_ok = slot_table_legal(cfg_slot_table);
+  assign slot_table1_taken = apb_pready && apb_pwrite && !apb_pslverr &&
+      apb_paddr == SLOT_TABLE1_ADDR;
+
+  a_slot_table_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_table_ok)
+  else $error("host: slot table in use is not legal");
+
+  a_slot_table_refused_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_pslverr |=> $stable(cfg_slot_table))
+  else $error("host: a refused write changed the slot table in use");
+
+  a_slot_table_changes :
+  assert property (@(posedge clk) disable iff (!rst_n) !$stable(
+      cfg_slot_table
+  ) |-> $past(
+      slot_table1_taken
+  ))
+  else $error("host: slot table in use changed without an accepted SLOT_TABLE1 write");
 
   // Writes granted by the banks and not landed yet
   bit grant_write_q[NUM_BANKS][$];
@@ -280,6 +343,7 @@ bind mlg_host mlg_host_chk #(
 ) u_host_chk (
     .clk            (clk),
     .rst_n          (rst_n),
+    .apb_paddr      (apb_paddr),
     .apb_psel       (apb_psel),
     .apb_penable    (apb_penable),
     .apb_pwrite     (apb_pwrite),
@@ -313,7 +377,8 @@ bind mlg_host mlg_host_chk #(
     .hst_rsp_valid  (hst_rsp_valid),
     .cfg_enable     (cfg_enable),
     .hst_clear_start(hst_clear_start),
-    .scb_init_done  (scb_init_done)
+    .scb_init_done  (scb_init_done),
+    .cfg_slot_table (cfg_slot_table)
 );
 
 bind mlg_host_axi_bank mlg_host_axi_bank_chk u_bank_chk (

@@ -32,6 +32,10 @@ module tb;
   localparam [11:0] A_TMR_FIXES = 12'h038;
   localparam [11:0] A_HOST_ECC = 12'h03C;
   localparam [11:0] A_AXI_ERRORS = 12'h040;
+  localparam [63:0] SLOT_RESET = 64'h3210_5432_1054_3210;
+  localparam int SLOT_SPACING = 3;
+  localparam int CHANNEL_GAP = 6;
+  localparam int HOST_SLOTS = 2;
 
   localparam [7:0] O_CTRL = 8'h00;
   localparam [7:0] O_STATUS = 8'h04;
@@ -338,8 +342,8 @@ module tb;
 
   // ---------------------------------------------------------------------------
   // Register model
-  logic [31:0] m_slot0;
-  logic [31:0] m_slot1;
+  logic [31:0] m_slot_next;
+  logic [63:0] m_slot_table;
   logic [15:0] m_scrub_interval;
   logic m_scrub_en;
   logic [8:0] m_err_en;
@@ -404,8 +408,8 @@ module tb;
   endfunction
 
   task automatic model_reset();
-    m_slot0 = 32'h1054_3210;
-    m_slot1 = 32'h3210_5432;
+    m_slot_next = SLOT_RESET[31:0];
+    m_slot_table = SLOT_RESET;
     m_scrub_interval = 16'd32;
     m_scrub_en = 1'b1;
     m_err_en = '0;
@@ -486,6 +490,61 @@ module tb;
         off == O_PIXEL || off == O_APID || (off >= O_DEAD && off < O_COUNTERS);
   endfunction
 
+  // Slot table rules, from the register description. Each rule broken sets
+  // its bit, and only channels of the build, the scrubber and the host count.
+  localparam int RULE_CHANNEL = 1;
+  localparam int RULE_SCRUB = 2;
+  localparam int RULE_HOST = 4;
+  localparam int RULE_SPACING = 8;
+
+  function automatic bit slot_requester(input logic [3:0] code);
+    return code < NC || code == 4'd4 || code == 4'd5;
+  endfunction
+
+  function automatic int slot_table_faults(input logic [63:0] table_bits);
+    logic [3:0] owner[16];
+    int faults = 0;
+    int scrub = 0;
+    int host = 0;
+    for (int s = 0; s < 16; s++) owner[s] = table_bits[4*s+:4];
+
+    // largest step from one slot of a channel to its next, round the wheel
+    for (int c = 0; c < NC; c++) begin
+      int first = -1;
+      int last = -1;
+      int gap = 0;
+      for (int s = 0; s < 16; s++) begin
+        if (owner[s] == c) begin
+          if (first < 0) first = s;
+          else if (s - last > gap) gap = s - last;
+          last = s;
+        end
+      end
+      if (first < 0 || first + 16 - last > CHANNEL_GAP || gap > CHANNEL_GAP) faults |= RULE_CHANNEL;
+    end
+
+    for (int s = 0; s < 16; s++) begin
+      if (owner[s] == 4'd4) scrub++;
+      if (owner[s] == 4'd5) host++;
+    end
+    if (scrub == 0) faults |= RULE_SCRUB;
+    if (host < 1 || host > HOST_SLOTS) faults |= RULE_HOST;
+
+    for (int a = 0; a < 16; a++) begin
+      for (int b = a + 1; b < 16; b++) begin
+        int apart = b - a;
+        if (16 - apart < apart) apart = 16 - apart;
+        if (owner[a] == owner[b] && slot_requester(owner[a]) && apart < SLOT_SPACING)
+          faults |= RULE_SPACING;
+      end
+    end
+    return faults;
+  endfunction
+
+  function automatic bit slot_table_legal(input logic [63:0] table_bits);
+    return slot_table_faults(table_bits) == 0;
+  endfunction
+
   function automatic bit m_refuse(input logic [11:0] addr, input logic [31:0] data);
     int blk;
     int c;
@@ -493,7 +552,10 @@ module tb;
     if (addr[1:0] != 2'b00) return 0;
     blk = addr[11:8];
     off = addr[7:0];
-    if (blk == 0) return off == A_SCRUB[7:0] && data[15:0] < 16'd8;
+    if (blk == 0) begin
+      if (off == A_SLOT1[7:0]) return !slot_table_legal({data, m_slot_next});
+      return off == A_SCRUB[7:0] && data[15:0] < 16'd8;
+    end
     if (blk > NC) return 0;
     c = blk - 1;
     if (is_locked(off) && m_blocked(c)) return 1;
@@ -535,8 +597,8 @@ module tb;
     off = addr[7:0];
     if (blk == 0) begin
       case (off)
-        A_SLOT0[7:0]: m_slot0 = data;
-        A_SLOT1[7:0]: m_slot1 = data;
+        A_SLOT0[7:0]: m_slot_next = data;
+        A_SLOT1[7:0]: m_slot_table = {data, m_slot_next};
         A_SCRUB[7:0]: begin
           m_scrub_interval = data[15:0];
           m_scrub_en = data[16];
@@ -624,8 +686,8 @@ module tb;
             value[8+d] = m_busy(d);
           end
         end
-        A_SLOT0[7:0]: value = m_slot0;
-        A_SLOT1[7:0]: value = m_slot1;
+        A_SLOT0[7:0]: value = m_slot_next;
+        A_SLOT1[7:0]: value = m_slot_table[63:32];
         A_SCRUB[7:0]: value = {15'd0, m_scrub_en, m_scrub_interval};
         A_ERR_ST[7:0]: value = 32'(m_err_st);
         A_ERR_EN[7:0]: value = 32'(m_err_en);
@@ -937,7 +999,7 @@ module tb;
   always @(negedge clk) begin
     rst_n_seen <= rst_n;
     if (rst_n) begin
-      if (cfg_slot_table !== {m_slot1, m_slot0}) cfg_fail("cfg_slot_table");
+      if (cfg_slot_table !== m_slot_table) cfg_fail("cfg_slot_table");
       if (cfg_scrub_interval !== m_scrub_interval) cfg_fail("cfg_scrub_interval");
       if (cfg_scrub_en !== m_scrub_en) cfg_fail("cfg_scrub_en");
       for (int c = 0; c < NC; c++) begin
@@ -1687,7 +1749,7 @@ module tb;
     // Global read-write registers
     repeat (4) begin
       apb_write(A_SLOT0, $urandom);
-      apb_write(A_SLOT1, $urandom);
+      apb_write(A_SLOT1, $urandom, 1'b0, 1'b0);
       apb_write(A_SCRUB, {15'd0, 1'($urandom), 16'(pick(8, 65535))});
       apb_write(A_SCRUB, {15'd0, 1'($urandom), 16'(pick(0, 7))}, 1'b1);
       apb_write(A_ERR_EN, $urandom);
@@ -1748,6 +1810,301 @@ module tb;
     apb_write(A_SLOT0 | 12'h2, 32'hDEAD_BEEF);
     apb_write(ch_addr(0, O_FRAME) | 12'h1, 32'h0000_0000);
     read_all_registers(1'b1);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Slot table register
+  localparam int SLOT_SWEEP = 2000;
+  localparam int NUM_SLOT_BASES = 6;
+  // Legal tables in every build: the reset table, the host with one slot,
+  // channels five apart with a spare scrubber slot, channel 0 four apart,
+  // channel 0 with two slots three apart, scrubber and host three apart
+  localparam logic [63:0] SLOT_BASES[NUM_SLOT_BASES] = '{
+      64'h3210_5432_1054_3210,
+      64'h3210_F432_1054_3210,
+      64'hF432_1053_2104_3210,
+      64'hF320_1530_2140_3210,
+      64'hF321_0532_0143_0210,
+      64'h3210_3251_0532_4104
+  };
+  int slot_accepted = 0;
+  int slot_refused = 0;
+  int slot_refused_alone[4];
+
+  // A code that owns nothing: 15, or with varied set also 6 to 14 and the
+  // channels that the build lacks
+  function automatic logic [3:0] idle_code(input bit varied);
+    int roll;
+    if (!varied) return 4'd15;
+    roll = $urandom_range(0, 9 + (4 - NC));
+    if (roll <= 8) return 4'(6 + roll);
+    if (roll == 9) return 4'd15;
+    return 4'(NC + roll - 10);
+  endfunction
+
+  function automatic logic [3:0] requester_code(input int index);
+    if (index < NC) return 4'(index);
+    return (index == NC) ? 4'd4 : 4'd5;
+  endfunction
+
+  // Turned by shift slots, mirrored first if asked
+  function automatic logic [63:0] slot_turn(input logic [63:0] t, input int shift,
+                                            input bit mirror);
+    logic [63:0] turned;
+    for (int s = 0; s < 16; s++) begin
+      int to = ((mirror ? 16 - s : s) + shift) % 16;
+      turned[4*to+:4] = t[4*s+:4];
+    end
+    return turned;
+  endfunction
+
+  // Channel codes swapped at random and unowned slots given varied codes,
+  // which keeps a legal table legal
+  function automatic logic [63:0] slot_disguise(input logic [63:0] t);
+    int map[4] = '{0, 1, 2, 3};
+    map.shuffle();
+    for (int s = 0; s < 16; s++) begin
+      if (t[4*s+:4] < 4) t[4*s+:4] = 4'(map[t[4*s+:4]]);
+      else if (t[4*s+:4] > 5) t[4*s+:4] = idle_code(1'b1);
+    end
+    return t;
+  endfunction
+
+  function automatic logic [63:0] random_legal_table();
+    logic [63:0] t;
+    t = SLOT_BASES[$urandom_range(0, NUM_SLOT_BASES-1)];
+    return slot_disguise(slot_turn(t, $urandom_range(0, 15), 1'($urandom)));
+  endfunction
+
+  // A base table, turned and with its channel codes rotated, with owner
+  // written at first and distance slots after it, such that the rules broken
+  // are exactly faults. Where no base gives that, faults may come with
+  // others, which is counted.
+  int slot_pairs_mixed = 0;
+
+  task automatic find_pair_table(input logic [3:0] owner, input int first, input int distance,
+                                 input int faults, output logic [63:0] t);
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int base = 0; base < NUM_SLOT_BASES; base++) begin
+        for (int mirror = 0; mirror < 2; mirror++) begin
+          for (int shift = 0; shift < 64; shift++) begin
+            int found;
+            t = slot_turn(SLOT_BASES[base], shift % 16, 1'(mirror));
+            for (int s = 0; s < 16; s++) begin
+              if (t[4*s+:4] < 4) t[4*s+:4] = 4'((t[4*s+:4] + shift / 16) % 4);
+            end
+            t[4*first+:4] = owner;
+            t[4*((first+distance)%16)+:4] = owner;
+            found = slot_table_faults(t);
+            if (found == faults || (pass == 1 && faults != 0 && (found & faults) == faults)) begin
+              if (pass == 1) slot_pairs_mixed++;
+              return;
+            end
+          end
+        end
+      end
+    end
+    fail($sformatf(
+         "stimulus: no table with owner %0d at slots %0d and %0d and faults %0d",
+         owner,
+         first,
+         (first + distance) % 16,
+         faults
+         ));
+    t = SLOT_RESET;
+  endtask
+
+  // Both halves, then the read-back and the table in use checked directly
+  task automatic slot_write(input logic [63:0] t, input bit refused);
+    logic [63:0] in_use;
+    logic [31:0] rdata;
+    int faults;
+    in_use = cfg_slot_table;
+    faults = slot_table_faults(t);
+    if (refused != (faults != 0)) begin
+      fail($sformatf("stimulus: table %h has faults %0d", t, faults));
+    end
+    apb_write(A_SLOT0, t[31:0]);
+    if (cfg_slot_table !== in_use) fail("SLOT_TABLE0 write changed the table in use");
+    apb_write(A_SLOT1, t[63:32], refused);
+    if (refused && cfg_slot_table !== in_use) begin
+      fail($sformatf("refused table %h changed the table in use to %h", t, cfg_slot_table));
+    end
+    if (!refused && cfg_slot_table !== t) begin
+      fail($sformatf("accepted table %h, table in use %h", t, cfg_slot_table));
+    end
+    apb_read(A_SLOT0, rdata);
+    if (rdata !== t[31:0]) fail($sformatf("SLOT_TABLE0 reads %h after %h", rdata, t[31:0]));
+    apb_read(A_SLOT1, rdata);
+    if (rdata !== (refused ? in_use[63:32] : t[63:32])) begin
+      fail($sformatf("SLOT_TABLE1 reads %h after table %h", rdata, t));
+    end
+    if (refused) slot_refused++;
+    else slot_accepted++;
+    for (int rule = 0; rule < 4; rule++) if (faults == (1 << rule)) slot_refused_alone[rule]++;
+  endtask
+
+  task automatic test_slot_table();
+    logic [31:0] rdata;
+    logic [63:0] t;
+    logic [63:0] in_use;
+    logic [ 3:0] owner;
+
+    for (int rule = 0; rule < 4; rule++) slot_refused_alone[rule] = 0;
+
+    // Reset table in use, and legal when written back
+    if (cfg_slot_table !== SLOT_RESET) fail("table in use after reset");
+    apb_read(A_SLOT0, rdata);
+    if (rdata !== SLOT_RESET[31:0]) fail($sformatf("SLOT_TABLE0 reads %h after reset", rdata));
+    apb_read(A_SLOT1, rdata);
+    if (rdata !== SLOT_RESET[63:32]) fail($sformatf("SLOT_TABLE1 reads %h after reset", rdata));
+    slot_write(SLOT_RESET, 1'b0);
+
+    // Channel 0 in slots 8 and 9: refused, CONFIG cause set, low half kept
+    apb_write(A_ERR_ST, 32'h1FF);
+    apb_read(A_ERR_ST, rdata);
+    if (rdata[E_CONFIG]) fail("CONFIG cause set before the refused table");
+    apb_write(A_SLOT0, 32'h1054_3210);
+    apb_write(A_SLOT1, 32'h3210_5400, 1'b1);
+    if (cfg_slot_table !== SLOT_RESET) fail("refused table reached the table in use");
+    apb_read(A_SLOT0, rdata);
+    if (rdata !== 32'h1054_3210) fail($sformatf("SLOT_TABLE0 reads %h after a refusal", rdata));
+    apb_read(A_ERR_ST, rdata);
+    if (!rdata[E_CONFIG]) fail("CONFIG cause not set by a refused table");
+    apb_write(A_ERR_EN, 32'(1 << E_CONFIG));
+    check_irq("refused slot table");
+    apb_write(A_ERR_ST, 32'(1 << E_CONFIG));
+    check_irq("refused slot table cleared");
+    slot_write(SLOT_BASES[2], 1'b0);
+    apb_read(A_ERR_ST, rdata);
+    if (rdata[E_CONFIG]) fail("CONFIG cause set by an accepted table");
+    apb_write(A_ERR_EN, 32'h0);
+
+    // The example of the register description, refused only in builds that
+    // have channel 2, whose step grows to twelve slots
+    slot_write({32'h3210_5433, 32'h1054_3210}, NC >= 3);
+
+    // A requester without a slot, the host with three slots
+    for (int i = 0; i < NC + 2; i++) begin
+      for (int varied = 0; varied < 2; varied++) begin
+        t = SLOT_RESET;
+        for (int s = 0; s < 16; s++) begin
+          if (t[4*s+:4] == requester_code(i)) t[4*s+:4] = idle_code(varied);
+        end
+        slot_write(t, 1'b1);
+      end
+    end
+    for (int base = 0; base < NUM_SLOT_BASES; base++) begin
+      t = SLOT_BASES[base];
+      for (int s = 0; s < 16; s++) if (t[4*s+:4] == 4'd4) t[4*s+:4] = idle_code(1'b1);
+      slot_write(t, 1'b1);
+    end
+    t = SLOT_BASES[2];
+    t[4*4+:4] = 4'd5;
+    t[4*15+:4] = 4'd5;
+    slot_write(t, 1'b1);
+    if (slot_table_faults(t) != RULE_HOST) fail("stimulus: host table");
+
+    // Channel 0 with a step of seven slots, then of six
+    slot_write(64'h4320_1532_01F4_3210, 1'b1);
+    if (slot_table_faults(64'h4320_1532_01F4_3210) != RULE_CHANNEL) begin
+      fail("stimulus: channel step of seven");
+    end
+    slot_write(64'h4320_1532_10F4_3210, 1'b0);
+
+    // Channels that the build lacks own nothing and may sit side by side
+    for (int c = NC; c < 4; c++) begin
+      find_pair_table(4'(c), 3, 1, 0, t);
+      slot_write(t, 1'b0);
+    end
+
+    // Two slots of one requester: adjacent, two apart, across the halves
+    // and across the wrap, then three apart
+    for (int i = 0; i < NC + 2; i++) begin
+      owner = requester_code(i);
+      find_pair_table(owner, 0, 1, RULE_SPACING, t);
+      slot_write(t, 1'b1);
+      find_pair_table(owner, 7, 1, RULE_SPACING, t);
+      slot_write(t, 1'b1);
+      find_pair_table(owner, 4, 2, RULE_SPACING, t);
+      slot_write(t, 1'b1);
+      find_pair_table(owner, 7, 2, RULE_SPACING, t);
+      slot_write(t, 1'b1);
+      find_pair_table(owner, 15, 1, RULE_SPACING, t);
+      slot_write(t, 1'b1);
+      find_pair_table(owner, 15, 2, RULE_SPACING, t);
+      slot_write(t, 1'b1);
+      find_pair_table(owner, 14, 2, RULE_SPACING, t);
+      slot_write(t, 1'b1);
+      find_pair_table(owner, 14, 3, 0, t);
+      slot_write(t, 1'b0);
+      find_pair_table(owner, 15, 3, 0, t);
+      slot_write(t, 1'b0);
+    end
+
+    // Legal tables other than the reset one
+    for (int base = 1; base < NUM_SLOT_BASES; base++) slot_write(SLOT_BASES[base], 1'b0);
+
+    // SLOT_TABLE0 alone changes nothing in use, for longer than a wheel
+    in_use = cfg_slot_table;
+    apb_write(A_SLOT0, SLOT_BASES[3][31:0]);
+    repeat (40) @(negedge clk);
+    if (cfg_slot_table !== in_use) fail("SLOT_TABLE0 alone changed the table in use");
+    apb_check(A_SLOT0);
+    apb_check(A_SLOT1);
+
+    // SLOT_TABLE1 alone is checked with the stored low half
+    apb_write(A_SLOT1, SLOT_BASES[3][63:32], 1'b0);
+    if (cfg_slot_table !== SLOT_BASES[3]) fail("SLOT_TABLE1 alone not taken");
+    apb_write(A_SLOT0, 32'h0000_0000);
+    apb_write(A_SLOT1, SLOT_RESET[63:32], 1'b1);
+    if (cfg_slot_table !== SLOT_BASES[3]) fail("refused SLOT_TABLE1 changed the table");
+    apb_check(A_SLOT0);
+    apb_check(A_SLOT1);
+
+    // Random tables against the testbench rules: legal ones, legal ones with
+    // one or two slots changed, and random words
+    for (int n = 0; n < SLOT_SWEEP; n++) begin
+      int kind = $urandom_range(0, 9);
+      if (kind < 2) begin
+        t = {$urandom, $urandom};
+      end else begin
+        t = random_legal_table();
+        if (kind >= 5) begin
+          repeat ($urandom_range(1, 2)) begin t[4*$urandom_range(0, 15)+:4] = chance(70) ?
+              requester_code($urandom_range(0, NC + 1)) : 4'($urandom);
+              end
+        end
+      end
+      if (chance(10)) begin
+        in_use = cfg_slot_table;
+        apb_write(A_SLOT0, t[31:0]);
+        if (cfg_slot_table !== in_use) fail("SLOT_TABLE0 alone changed the table in use");
+      end else if (chance(10)) begin
+        t[31:0] = m_slot_next;
+        in_use  = cfg_slot_table;
+        apb_write(A_SLOT1, t[63:32], !slot_table_legal(t));
+        if (cfg_slot_table !== (slot_table_legal(t) ? t : in_use)) begin
+          fail($sformatf("SLOT_TABLE1 alone: table in use %h after %h", cfg_slot_table, t));
+        end
+      end else begin
+        slot_write(t, !slot_table_legal(t));
+      end
+    end
+    $display(
+        "tb_host: slot tables %0d accepted, %0d refused, alone %0d %0d %0d %0d, pairs mixed %0d",
+        slot_accepted, slot_refused, slot_refused_alone[0], slot_refused_alone[1],
+        slot_refused_alone[2], slot_refused_alone[3], slot_pairs_mixed);
+    if (slot_accepted < SLOT_SWEEP / 5 || slot_refused < SLOT_SWEEP / 5) begin
+      fail("slot table sweep too one-sided");
+    end
+    for (int rule = 0; rule < 4; rule++) begin
+      if (slot_refused_alone[rule] < 5) fail($sformatf("rule %0d rarely broken alone", rule));
+    end
+
+    // Leave a legal table that is not the reset one
+    slot_write(SLOT_BASES[3], 1'b0);
+    apb_write(A_ERR_ST, 32'h1FF);
   endtask
 
   // Set the partition of a channel while it is idle
@@ -2024,7 +2381,7 @@ module tb;
 
     // Two registers in one cycle count twice
     @(negedge clk);
-    dut.u_regs.u_slot_table0.u_copy2.copy_q_r = dut.u_regs.u_slot_table0.u_copy2.copy_q_r ^ 32'h8000_0001;
+    dut.u_regs.u_slot_next.u_copy2.copy_q_r = dut.u_regs.u_slot_next.u_copy2.copy_q_r ^ 32'h8000_0001;
     dut.g_channel[NC-1].u_chregs.u_ctrl.u_copy0.copy_q_r =
         dut.g_channel[NC-1].u_chregs.u_ctrl.u_copy0.copy_q_r ^ 11'h001;
     injected_fixes += 2;
@@ -2061,8 +2418,8 @@ module tb;
 
     // Every triplicated register, one at a time, then all in one cycle
     for (int round = 0; round < 2; round++) begin
-      `HOST_UPSET(dut.u_regs.u_slot_table0.u_copy0.copy_q_r, round)
-      `HOST_UPSET(dut.u_regs.u_slot_table1.u_copy1.copy_q_r, round)
+      `HOST_UPSET(dut.u_regs.u_slot_next.u_copy0.copy_q_r, round)
+      `HOST_UPSET(dut.u_regs.u_slot_table.u_copy1.copy_q_r, round)
       `HOST_UPSET(dut.u_regs.u_scrub_ctrl.u_copy2.copy_q_r, round)
       `HOST_UPSET(dut.u_regs.u_err_enable.u_copy0.copy_q_r, round)
       `HOST_UPSET(dut.u_regs.u_evt_enable.u_copy1.copy_q_r, round)
@@ -2176,6 +2533,10 @@ module tb;
           apb_write(chance(50) ? A_ERR_EN : A_EVT_EN, $urandom, 1'b0, 1'b0);
         end else if (pick < 63) begin
           apb_write(ch_addr(c, O_WDG), chance(50) ? $urandom_range(1, 12) : 0, 1'b0, 1'b0);
+        end else if (pick < 66) begin
+          logic [63:0] t = chance(50) ? random_legal_table() : {$urandom, $urandom};
+          if (chance(80)) apb_write(A_SLOT0, t[31:0]);
+          apb_write(A_SLOT1, t[63:32], 1'b0, 1'b0);
         end else if (pick < 85) begin
           apb_check(ch_addr(c, 8'($urandom_range(0, 8'hAC / 4) * 4)));
         end else begin
@@ -2473,6 +2834,8 @@ module tb;
     reset_and_first_access(40);
     read_all_registers(1'b1);
 
+    $display("tb_host: %0d cycles, slot table", cycles);
+    test_slot_table();
     $display("tb_host: %0d cycles, register access", cycles);
     test_register_access();
     $display("tb_host: %0d cycles, locks", cycles);
