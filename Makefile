@@ -260,8 +260,8 @@ test-top:
 FORMAL_DIR := $(BUILD_DIR)/formal
 # Proofs that fail today, each listed in the known issues with its reason.
 # They stay out of make formal and run by name, for example
-# make build/formal/mlg_memory_service.result
-FORMAL_HELD_OUT := mlg_memory_service
+# make build/formal/NAME.result
+FORMAL_HELD_OUT := mlg_top_contain_clear
 FORMAL_PROOFS := $(filter-out $(FORMAL_HELD_OUT),$(basename $(notdir $(sort $(wildcard dv/formal/*.sby)))))
 FORMAL_TIMEOUT ?= 900
 

@@ -361,7 +361,7 @@ Every grant is decided in the cycle before it, from the requests present in that
 
 A channel whose request is refused at its own slot because its word is in the interlock table holds that word. No scrub RMW or host write to it is granted until the channel's request has been granted or dropped. Without this rule a scrub RMW granted between two of the channel's slots could refuse it again.
 
-Service bound. Let G be the largest distance in slots between consecutive slots of a channel in the table (G = 6 in the reset table). A channel's request at the head of its queue for a bank is granted within 2G + 1 cycles, counting the cycle of the grant, if its word is not in the interlock table at its own slot, and within 4G + 1 cycles otherwise. The extra cycle is that of a request raised in the read cycle of its own slot, which the decision for that slot has not seen. The reset table gives 13 and 25 cycles. For a request that waits across a change of the table, G is taken over the last wheel of the old table followed by the first wheel of the new one, which can be larger than either table's own G (9 when the reset table is followed by itself rotated by nine slots). The bound needs every owner's slots to be at least three slots apart, which the slot table register enforces (see Global block), because an entry stays in the interlock table for about three slots: when one owner has two slots closer together, a single entry can refuse it at both, and the wait can exceed 4G + 1. Scrubber and host requests are served within the same bounds, with G taken over their own slots (21 and 41 cycles with the reset table), as long as no channel request of any kind is for the same word in the slots before theirs and, for the host, the scrubber reads that word at most once while the host waits. When a channel does, they wait for its write and for the channel's hold, which the memory testbench has seen stretch the wait to 46 cycles for the scrubber and 87 for the host.
+Service bound. Let G be the largest distance in slots between consecutive slots of a channel in the table (G = 6 in the reset table). A channel's request at the head of its queue for a bank is granted within 2G + 1 cycles, counting the cycle of the grant, if its word is not in the interlock table at its own slot, and within 4G + 1 cycles otherwise. The extra cycle is that of a request raised in the read cycle of its own slot, which the decision for that slot has not seen. The reset table gives 13 and 25 cycles. For a request that waits across a change of the table, G is taken over the last wheel of the old table followed by the first wheel of the new one, which can be larger than either table's own G (9 when the reset table is followed by itself rotated by nine slots). The bound needs every owner's slots to be at least three slots apart, which the slot table register enforces (see Global block), because an entry stays in the interlock table for about three slots: when one owner has two slots closer together, a single entry can refuse it at both, and the wait can exceed 4G + 1. Scrubber and host requests are served within the same bounds, with G taken over their own slots (21 and 41 cycles with the reset table), as long as no channel request of any kind is for the same word in the slots before theirs and, for the host, the scrubber reads that word at most once from six cycles before the host's wait on. A host write or scrubber clear is granted in the write half of a slot and is counted to that slot's read cycle, so it is granted at most five cycles after these bounds (26 and 46 cycles with the reset table). One raised after the slot's read decision misses that write half, which does not count as a refusal. When a channel does, they wait for its write and for the channel's hold, which the memory testbench has seen stretch the wait to 46 cycles for the scrubber and 87 for the host.
 
 Ordering rules
 ~~~~~~~~~~~~~~

@@ -400,10 +400,11 @@ endmodule
 // over their own slots, or 4G + 1 after a refusal at one of their own slots,
 // with a table whose owners have their slots at least three apart. A write
 // that needs no read is counted to the read cycle of the slot whose write
-// half carries it. A wait in which a channel request or clear of the
-// same word was present, or a channel RMW of it still in the interlock
-// table, is not checked, nor a host wait in which the scrubber read the word
-// twice, counting from six cycles before the wait.
+// half carries it, and one raised after the read decision of its slot is
+// not refused at that write half. A wait in which a channel request or
+// clear of the same word was present, or a channel RMW of it still in the
+// interlock table, is not checked, nor a host wait in which the scrubber
+// read the word twice, counting from six cycles before the wait.
 module mlg_service_chk #(
     parameter int NUM_CHANNELS = 4,
     parameter int BANK_ADDR_W  = 12
@@ -564,7 +565,8 @@ module mlg_service_chk #(
       bit spoiled;
       wire own_write = own_slot_q[WRITE_LATE-1] && !read_cycle;
       wire own_read = read_cycle && owner == WHO;
-      wire refused_now = req && waited > 0 && !gnt && (write_only ? own_write : own_read);
+      wire refused_now = req && waited > (write_only ? WRITE_LATE : 0) && !gnt &&
+          (write_only ? own_write : own_read);
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin

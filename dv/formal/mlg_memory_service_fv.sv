@@ -5,25 +5,27 @@
 // slot table is any table the specification allows, chosen once and held.
 // Every channel, the scrubber and the host owns at least one slot, and any
 // two of its slots are at least three apart round the wheel, so the largest
-// gap G of each is at least 3. A request is
-// granted within 2G + 1 cycles of its own G, counting the grant cycle, or
-// within 4G + 1 after a refusal at one of its own slots. A write that needs
-// no read (host write, scrubber clear) is granted in the write half, five
-// cycles after the read cycle of its slot, and is counted to that read
-// cycle. The scrubber and the host are checked while no channel request or
-// clear touches their word. The specification names only channel writes,
-// but a channel lookup refused behind a scrub RMW holds the word against
-// the host as well. The host is checked while the scrubber reads its word
-// at most once from six cycles before the wait on, as its walk does.
+// gap G of each is at least 3. A request is granted within 2G + 1 cycles of
+// its own G, counting the grant cycle, or within 4G + 1 after a refusal at
+// one of its own slots. A write that needs no read (host write, scrubber
+// clear) is granted in the write half, five cycles after the read cycle of
+// its slot, and is counted to that read cycle. Such a write raised after the
+// read decision of its slot misses that write half, which is not a refusal.
+// The scrubber and the host are checked while no channel request or clear
+// touches their word. The specification names only channel writes, but a
+// channel lookup refused behind a scrub RMW holds the word against the host
+// as well. The host is checked while the scrubber reads its word at most
+// once from six cycles before the wait on, as its walk does.
 module mlg_memory_service_fv #(
-    parameter int NUM_CHANNELS = 4,
-    parameter int BANK_DEPTH   = 1024,
-    // Any legal table, or the reset table
-    parameter bit FREE_TABLE   = 1,
+    parameter int          NUM_CHANNELS = 4,
+    parameter int          BANK_DEPTH   = 1024,
+    // Any legal table, or the fixed one below
+    parameter bit          FREE_TABLE   = 1,
+    parameter logic [63:0] FIXED_TABLE  = 64'h3210_5432_1054_3210,
     // Requesters checked: 0 the channels, 1 the scrubber, 2 the host
-    parameter int CHECK        = 0,
+    parameter int          CHECK        = 0,
     // Induction helpers
-    parameter bit HELPERS      = 1
+    parameter bit          HELPERS      = 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -116,7 +118,7 @@ module mlg_memory_service_fv #(
   // The table, chosen once
   logic [63:0] SLOT_TABLE;
   logic [63:0] table_q;
-  assign SLOT_TABLE = FREE_TABLE ? fv_table : RESET_TABLE;
+  assign SLOT_TABLE = FREE_TABLE ? fv_table : FIXED_TABLE;
   always_ff @(posedge clk) table_q <= fv_table;
 
   logic [NUM_CHANNELS*8-1:0] ch_req_ready;
@@ -280,7 +282,7 @@ module mlg_memory_service_fv #(
     logic [6:0] since;
     assign since = 7'(since_own(SLOT_TABLE, wheel, 4'(c)));
     always_comb begin
-      if (rst_n && HELPERS && table_live && valid[c] && !ready[c]) begin
+      if (rst_n && HELPERS && CHECK == 0 && table_live && valid[c] && !ready[c]) begin
         if (!refused_now) assert (waited_q <= since);
         else assert (waited_q <= since + bound_free - 7'd1);
         assert (!(refused_q && refused));
@@ -288,7 +290,7 @@ module mlg_memory_service_fv #(
     end
 
     always_comb begin
-      if (rst_n && HELPERS) begin
+      if (rst_n && HELPERS && CHECK == 0) begin
         assert (u_memory.g_bank[0].u_arbiter.arb_hold_r[c] == (valid[c] && refused_now));
         if (!refused_now) assert (waited_q < bound_free);
         assert (waited_q < bound_held);
@@ -296,10 +298,11 @@ module mlg_memory_service_fv #(
       end
     end
 
-    // Both bounds are reached, shown for channel 0
+    // Both bounds are reached, shown for channel 0 with a table other than
+    // the reset one
     if (c == 0) begin : g_reach
       always_comb begin
-        if (rst_n && valid[c] && ready[c]) begin
+        if (rst_n && valid[c] && ready[c] && CHECK == 0 && SLOT_TABLE != RESET_TABLE) begin
           cover (!refused_q && cycles == bound_free);
           cover (refused_q && cycles == bound_held);
         end
@@ -375,15 +378,29 @@ module mlg_memory_service_fv #(
     end
   end
 
+  // Cycles since the table went live, saturating
+  logic [6:0] lived_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) lived_q <= 7'd0;
+    else if (table_live && lived_q != 7'd127) lived_q <= lived_q + 7'd1;
+  end
+
   // Induction helpers: the own slots of the last cycles follow the wheel
+  // from the first live wheel on
   logic [4:0] back_cycle[WRITE_LATE];
+  logic [WRITE_LATE-1:0] back_live;
   always_comb begin
-    for (int s = 0; s < WRITE_LATE; s++) back_cycle[s] = wheel - 5'(s + 1);
-    if (rst_n && HELPERS && settled) begin
+    for (int s = 0; s < WRITE_LATE; s++) begin
+      back_cycle[s] = wheel - 5'(s + 1);
+      back_live[s]  = table_live && lived_q > 7'(s);
+    end
+    if (rst_n && HELPERS && CHECK != 0) begin
+      if (!table_live) assert (lived_q == 7'd0);
+      if (table_live && lived_q < 7'd32) assert (lived_q[4:0] == wheel);
       for (int s = 0; s < WRITE_LATE; s++) begin
-        assert (scr_slot_q[s] == (!back_cycle[s][0] &&
+        assert (scr_slot_q[s] == (back_live[s] && !back_cycle[s][0] &&
             SLOT_TABLE[4*back_cycle[s][4:1]+:4] == OWNER_SCRUB));
-        assert (hst_slot_q[s] == (!back_cycle[s][0] &&
+        assert (hst_slot_q[s] == (back_live[s] && !back_cycle[s][0] &&
             SLOT_TABLE[4*back_cycle[s][4:1]+:4] == OWNER_HOST));
       end
     end
@@ -406,8 +423,9 @@ module mlg_memory_service_fv #(
     logic [6:0] waited_q;
     logic [6:0] cycles;
     logic refused;
-    logic refused_q;
-    logic refused_now;
+    logic denied;
+    logic denied_q;
+    logic denied_now;
 
     if (k == 0) begin : g_scrubber
       assign who = OWNER_SCRUB;
@@ -434,18 +452,23 @@ module mlg_memory_service_fv #(
     assign late = write_only ? 7'(WRITE_LATE) : 7'd0;
     assign cycles = waited_q + 7'd1;
     assign refused = req && waiting_q && !gnt && (write_only ? own_write : own_read);
-    assign refused_now = refused_q || refused;
+
+    // A refusal counts against the bound only where the decision for the
+    // slot saw the request. A write raised after the read decision of its
+    // slot misses that write half but is still counted to the next slot.
+    assign denied = refused && (!write_only || waited_q > 7'(WRITE_LATE));
+    assign denied_now = denied_q || denied;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        waited_q  <= 7'd0;
-        refused_q <= 1'b0;
+        waited_q <= 7'd0;
+        denied_q <= 1'b0;
       end else if (!req || gnt) begin
-        waited_q  <= 7'd0;
-        refused_q <= 1'b0;
+        waited_q <= 7'd0;
+        denied_q <= 1'b0;
       end else begin
-        waited_q  <= cycles;
-        refused_q <= refused_now;
+        waited_q <= cycles;
+        denied_q <= denied_now;
       end
     end
 
@@ -479,19 +502,24 @@ module mlg_memory_service_fv #(
 
     always_comb begin
       if (rst_n && req && CHECK == k + 1) begin
-        if (!gnt) assert (cycles < (refused_now ? bound_held : bound_free) + late);
+        if (!gnt) assert (cycles < (denied_now ? bound_held : bound_free) + late);
       end
     end
 
-    // Induction helpers, as for the channels. A write-only request counts
-    // from the write half of the own slot, which the first live wheel does
-    // not have in its first cycles. A write raised after the read decision
-    // of its slot misses that write half too, so a write can be turned away
-    // twice.
+    // Induction helpers. A request is turned away only at an own point: the
+    // read cycle of an own slot, or its write half for a write-only request.
+    // Since measures the cycles from the last own point after the table went
+    // live, or from the start of the live table when there is none yet. A
+    // host write can be turned away twice, once missed and once behind a
+    // scrub RMW of its word.
+    logic [5:0] since_slot;
+    logic since_live;
     logic [6:0] since;
     logic [1:0] turned_q;
     logic [1:0] turned;
-    assign since = 7'(since_own(SLOT_TABLE, write_only ? wheel - 5'(WRITE_LATE) : wheel, who));
+    assign since_slot = since_own(SLOT_TABLE, write_only ? wheel - 5'(WRITE_LATE) : wheel, who);
+    assign since_live = 7'(since_slot) + late <= lived_q;
+    assign since = since_live ? 7'(since_slot) : lived_q;
     assign turned = turned_q + 2'(refused);
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) turned_q <= 2'd0;
@@ -501,37 +529,52 @@ module mlg_memory_service_fv #(
 
     always_comb begin
       if (rst_n && HELPERS && CHECK == k + 1) begin
-        assert (!(turned_q == 2'd2 && refused));
         assert (turned_q != 2'd3);
-        if (req && !write_only) assert (turned_q != 2'd2 && !(turned_q == 2'd1 && refused));
-        assert ((turned_q != 0) == refused_q);
-        if (settled && req && !gnt) begin
+        if (denied_q) assert (turned_q != 2'd0);
+        if (waited_q == 7'd0) assert (turned_q == 2'd0 && !denied_q);
+        if (waited_q != 7'd0 && !write_only) assert (denied_q == (turned_q != 2'd0));
+        assert (7'(since_slot) < 7'd2 * gap);
+        if (waited_q != 0) assert (waiting_q && req);
+        assert (waited_q <= lived_q);
+        if (!denied_q) assert (waited_q < bound_free + late);
+        assert (waited_q < bound_held + late);
+        if (req && !gnt) begin
+          assert (turned != 2'd3);
           if (turned == 2'd0) assert (waited_q <= since);
-          if (turned == 2'd1) assert (waited_q <= since + bound_free - 7'd1);
-          if (turned == 2'd2) assert (waited_q <= since + bound_held - 7'd1);
-          // Past its first cycles, only a scrub RMW of the word turns it away
-          if (turned_q == 2'd2) assert (scrubbed_q);
-          if (turned_q == 2'd1 && (!write_only || waited_q > since + 7'(2 * WRITE_LATE)))
-            assert (scrubbed_q);
+          if (turned != 2'd0) assert (since_live);
+          if (turned == 2'd1) begin
+            assert (waited_q <= since + 7'd2 * gap + (write_only ? 7'd3 : 7'd0));
+          end
+          if (k == 0) begin
+            // A claimed clear is granted at its own write half, and a scrub
+            // RMW is turned away only behind its own last RMW of the word
+            assert (turned != 2'd2);
+            if (write_only) assert (!denied_now);
+            if (write_only && turned == 2'd1) assert (waited_q <= since + 7'(WRITE_LATE));
+          end else if (!write_only) begin
+            assert (turned != 2'd2);
+            if (turned == 2'd1) assert (scrubbed_q);
+          end else begin
+            if (turned == 2'd1 && denied_now) assert (scrubbed_q);
+            if (turned == 2'd1 && !denied_now) assert (waited_q <= since + 7'(WRITE_LATE));
+            if (turned == 2'd2) begin
+              assert (denied_now && scrubbed_q);
+              assert (waited_q <= since + 7'd2 * gap + 7'(WRITE_LATE));
+            end
+          end
         end
       end
     end
 
+    // The bounds are reached: a read at 2G + 1 and, for the host, at 4G + 1
+    // behind a scrub RMW, a write at 2G + 6 after a missed write half, and a
+    // host write at 4G + 6 after a missed write half and a scrub RMW
     always_comb begin
-      if (rst_n && HELPERS && CHECK == k + 1) begin
-        if (!settled) assert (waited_q <= 7'(WRITE_LATE));
-        if (!refused_now) assert (waited_q < bound_free + late);
-        assert (waited_q < bound_held + late);
-        if (waited_q != 0) assert (waiting_q && req);
-        if (!table_live) assert (waited_q == 0);
-      end
-    end
-
-    // Both bounds are reached
-    always_comb begin
-      if (rst_n && req && gnt) begin
-        cover (!refused_q && cycles == bound_free + late);
-        cover (refused_q && cycles == bound_held + late);
+      if (rst_n && req && gnt && CHECK == k + 1) begin
+        cover (!write_only && !denied_q && cycles == bound_free);
+        cover (write_only && !denied_q && cycles == bound_free + late);
+        if (k == 1) cover (!write_only && denied_q && cycles == bound_held);
+        if (k == 1) cover (write_only && denied_q && cycles == bound_held + late);
       end
     end
   end
