@@ -481,9 +481,12 @@ module mlg_host_regs #(
     end
   end
 
+  // ENABLE and CLEAR share the partition check, because a clear started on a
+  // bad partition would wrap its rows or zero another channel's filter
+  wire hst_acc_part_fault = hst_acc_part_bad | hst_acc_overlap;
   wire hst_refuse = hst_bad_value_r | (hst_locked_r & hst_acc_blocked) |
-      (hst_enable_set_r & (~hst_init_done_r | hst_acc_busy | hst_acc_part_bad | hst_acc_overlap)) |
-      (hst_clear_set_r & hst_acc_blocked);
+      (hst_enable_set_r & (~hst_init_done_r | hst_acc_busy | hst_acc_part_fault)) |
+      (hst_clear_set_r & (hst_acc_blocked | hst_acc_part_fault));
   wire hst_write = hst_access & apb_pwrite;
   wire hst_write_ok = hst_write & ~hst_refuse;
   wire hst_config_error = hst_write & hst_refuse;

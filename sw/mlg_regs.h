@@ -97,6 +97,9 @@
 #define MLG_CH_LATENCY 0xA8u
 #define MLG_CH_AGING 0xACu
 
+/* Setting ENABLE or CLEAR is also refused, with the CONFIG cause, when the
+   channel's partition is not aligned to its size, runs past the memory or
+   overlaps a channel that is enabled or busy. */
 #define MLG_CTRL_ENABLE (1u << 0)
 #define MLG_CTRL_LEARN (1u << 1)
 #define MLG_CTRL_AGING (1u << 2)

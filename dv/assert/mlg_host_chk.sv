@@ -39,6 +39,9 @@ module mlg_host_chk #(
     input logic [                     7:0] hst_rsp_valid,
     input logic [        NUM_CHANNELS-1:0] cfg_enable,
     input logic [        NUM_CHANNELS-1:0] hst_clear_start,
+    input logic [        NUM_CHANNELS-1:0] hst_busy,
+    input logic [      NUM_CHANNELS*5-1:0] cfg_part_base,
+    input logic [      NUM_CHANNELS*3-1:0] cfg_part_size,
     input logic                            scb_init_done,
     input logic [                    63:0] cfg_slot_table
 );
@@ -267,6 +270,30 @@ module mlg_host_chk #(
     else $error("host: bank %0d request changed before its grant", b);
   end
 
+  // Partitions that ENABLE and CLEAR refuse: misaligned, past the memory,
+  // or overlapping a channel that is enabled or busy
+  localparam int TOTAL_UNITS = NUM_BANKS * BANK_DEPTH / 1024;
+
+  logic [NUM_CHANNELS-1:0] part_fault;
+
+  int part_lo[NUM_CHANNELS];
+  int part_hi[NUM_CHANNELS];
+
+  always_comb begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      part_lo[c] = int'(cfg_part_base[c*5+:5]);
+      part_hi[c] = part_lo[c] + (1 << cfg_part_size[c*3+:3]);
+    end
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      part_fault[c] = (part_lo[c] % (part_hi[c] - part_lo[c]) != 0) || (part_hi[c] > TOTAL_UNITS);
+      for (int d = 0; d < NUM_CHANNELS; d++) begin
+        if (d != c && (cfg_enable[d] || hst_busy[d]) && part_lo[c] < part_hi[d] &&
+            part_lo[d] < part_hi[c])
+          part_fault[c] = 1'b1;
+      end
+    end
+  end
+
   // Channel control
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_channel
     a_enable_after_init :
@@ -283,6 +310,20 @@ module mlg_host_chk #(
         cfg_enable[c]
     ))
     else $error("host: clear started on enabled channel %0d", c);
+
+    a_enable_partition :
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+        cfg_enable[c]
+    ) |-> $past(
+        part_fault[c]
+    ) == 1'b0)
+    else $error("host: channel %0d enabled with a bad or shared partition", c);
+
+    a_clear_partition :
+    assert property (@(posedge clk) disable iff (!rst_n) hst_clear_start[c] |-> $past(
+        part_fault[c]
+    ) == 1'b0)
+    else $error("host: clear started on channel %0d with a bad or shared partition", c);
 
     a_clear_pulse :
     assert property (@(posedge clk) disable iff (!rst_n) hst_clear_start[c] |=> !hst_clear_start[c])
@@ -377,6 +418,9 @@ bind mlg_host mlg_host_chk #(
     .hst_rsp_valid  (hst_rsp_valid),
     .cfg_enable     (cfg_enable),
     .hst_clear_start(hst_clear_start),
+    .hst_busy       (hst_busy),
+    .cfg_part_base  (cfg_part_base),
+    .cfg_part_size  (cfg_part_size),
     .scb_init_done  (scb_init_done),
     .cfg_slot_table (cfg_slot_table)
 );

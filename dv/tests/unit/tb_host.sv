@@ -485,6 +485,26 @@ module tb;
     return lo_c < hi_d && lo_d < hi_c;
   endfunction
 
+  // Partition checks of ENABLE and CLEAR: misaligned, past the memory, or
+  // overlapping a channel that is enabled or busy
+  function automatic bit m_part_fault(input int c);
+    if (!m_part_ok(c)) return 1;
+    for (int d = 0; d < NC; d++) begin
+      if (d != c && m_blocked(d) && m_overlap(c, d)) return 1;
+    end
+    return 0;
+  endfunction
+
+  // A CLEAR that only the partition checks refuse
+  int clear_part_refusals = 0;
+
+  function automatic bit clear_part_refusal(input logic [11:0] addr, input logic [31:0] data);
+    int c = int'(addr[11:8]) - 1;
+    if (addr[1:0] != 2'b00 || addr[7:0] != O_CTRL || c < 0 || c >= NC) return 0;
+    if (!data[4] || data[0] || data[15:8] == 8'd1 || m_blocked(c)) return 0;
+    return m_part_fault(c);
+  endfunction
+
   function automatic bit is_locked(input logic [7:0] off);
     return off == O_FRAME || off == O_PART || off == O_PROJ || off == O_HASH || off == O_HCFG ||
         off == O_PIXEL || off == O_APID || (off >= O_DEAD && off < O_COUNTERS);
@@ -562,13 +582,8 @@ module tb;
     case (off)
       O_CTRL: begin
         if (data[15:8] == 8'd1) return 1;
-        if (data[0] && !m_enable[c]) begin
-          if (!m_init_done || m_busy(c) || !m_part_ok(c)) return 1;
-          for (int d = 0; d < NC; d++) begin
-            if (d != c && m_blocked(d) && m_overlap(c, d)) return 1;
-          end
-        end
-        if (data[4] && (m_blocked(c) || data[0])) return 1;
+        if (data[0] && !m_enable[c] && (!m_init_done || m_busy(c) || m_part_fault(c))) return 1;
+        if (data[4] && (m_blocked(c) || data[0] || m_part_fault(c))) return 1;
       end
       O_FRAME: if (data[6:0] < 1 || data[6:0] > 64 || data[22:16] < 1 || data[22:16] > 64) return 1;
       O_PART: if (data[10:8] > 5 || (1024 << data[10:8]) > TOTAL_WORDS) return 1;
@@ -876,6 +891,7 @@ module tb;
       if (apb_access_flag && apb_pwrite) begin
         m_wr_refused = m_refuse(apb_paddr, apb_pwdata);
         if (m_wr_refused) err_set[E_CONFIG] = 1'b1;
+        if (clear_part_refusal(apb_paddr, apb_pwdata)) clear_part_refusals++;
       end
 
       // A clear stays pending until the clear engine reports busy
@@ -2246,6 +2262,361 @@ module tb;
     read_all_registers(1'b0);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // CTRL.CLEAR on the partition checks that ENABLE makes
+  task automatic clear_write(input int c, input bit refused, input bit wait_done = 1'b1);
+    apb_write(ch_addr(c, O_CTRL), 32'h10, refused);
+    if (!refused && wait_done) while (scb_clear_busy[c] || m_clear_pend[c]) @(negedge clk);
+  endtask
+
+  task automatic wait_clears();
+    for (int c = 0; c < NC; c++) begin
+      while (scb_clear_busy[c] || m_clear_pend[c]) @(negedge clk);
+    end
+  endtask
+
+  localparam int CLEAR_SWEEP = 200;
+
+  task automatic test_clear_checks();
+    logic [31:0] rdata;
+    int last = NC - 1;
+    int span = 1 << part_size_reset();
+    int refused_before;
+    int starts_before = 0;
+    int sweep_starts = 0;
+
+    // Channel 0 disabled and idle, the others enabled at their reset partitions
+    apb_write(A_ERR_ST, 32'h1FF);
+    set_partition(0, 0, 0);
+    clear_write(0, 1'b0);
+    apb_read(A_ERR_ST, rdata);
+    if (rdata[E_CONFIG]) fail("CONFIG cause set by an accepted clear");
+
+    // Misaligned
+    set_partition(0, 1, 1);
+    clear_write(0, 1'b1);
+    apb_read(A_ERR_ST, rdata);
+    if (!rdata[E_CONFIG]) fail("CONFIG cause not set by a refused clear");
+    apb_write(A_ERR_ST, 32'(1 << E_CONFIG));
+    set_partition(0, 2, 2);
+    clear_write(0, 1'b1);
+    set_partition(0, 3, 1);
+    clear_write(0, 1'b1);
+
+    // Past the memory. In the default depth every aligned partition fits,
+    // so the last unit is the only case, misaligned as well.
+    set_partition(0, TOTAL_UNITS - 1, 1);
+    clear_write(0, 1'b1);
+    if (TOTAL_UNITS < 32) begin
+      set_partition(0, TOTAL_UNITS, 0);
+      clear_write(0, 1'b1);
+    end
+
+    // Other CTRL writes do not look at the partition
+    apb_write(ch_addr(0, O_CTRL), 32'h0000_0406);
+    apb_write(ch_addr(0, O_CTRL), 32'h0);
+
+    if (NC > 1) begin
+      // Overlap with an enabled channel: its first unit, its last one, a
+      // partition round it, then the unit just below it
+      set_partition(0, m_base[1], 0);
+      clear_write(0, 1'b1);
+      set_partition(0, m_base[1] + span - 1, 0);
+      clear_write(0, 1'b1);
+      set_partition(0, 0, part_size_reset() + 1);
+      clear_write(0, 1'b1);
+      set_partition(0, m_base[1] - 1, 0);
+      clear_write(0, 1'b0);
+
+      // Overlap with a disabled channel that is still busy, for each busy
+      // source and for a clear of its own that is running
+      apb_write(ch_addr(last, O_CTRL), 32'h0);
+      set_partition(0, m_base[last] + 1, 0);
+      for (int source = 0; source < 4; source++) begin
+        @(negedge clk);
+        case (source)
+          0: lrn_busy[last] = 1'b1;
+          1: mem_ch_busy[last] = 1'b1;
+          2: enc_busy[last] = 1'b1;
+          default: begin
+            clear_len_min = 30;
+            clear_write(last, 1'b0, 1'b0);
+          end
+        endcase
+        if (!m_busy(last)) fail($sformatf("stimulus: channel %0d not busy", last));
+        clear_write(0, 1'b1);
+        lrn_busy[last] = 1'b0;
+        mem_ch_busy[last] = 1'b0;
+        enc_busy[last] = 1'b0;
+      end
+      while (scb_clear_busy[last] || m_clear_pend[last]) @(negedge clk);
+      clear_len_min = 4;
+
+      // The same partition with that channel idle, past the memory next to
+      // it, and the last unit
+      clear_write(0, 1'b0);
+      set_partition(0, TOTAL_UNITS - 1, 1);
+      clear_write(0, 1'b1);
+      set_partition(0, TOTAL_UNITS - 1, 0);
+      clear_write(0, 1'b0);
+
+      // The other way round: channel 0 clearing blocks the overlapping channel
+      clear_len_min = 30;
+      clear_write(0, 1'b0, 1'b0);
+      clear_write(last, 1'b1);
+      apb_write(ch_addr(last, O_CTRL), 32'h1, 1'b1);
+      while (scb_clear_busy[0] || m_clear_pend[0]) @(negedge clk);
+      clear_len_min = 4;
+
+      set_partition(0, 0, 0);
+      apb_write(ch_addr(last, O_CTRL), 32'h1);
+    end else begin
+      set_partition(0, TOTAL_UNITS - 1, 0);
+      clear_write(0, 1'b0);
+      set_partition(0, 0, 0);
+    end
+
+    // Random partitions and channel states, then CLEAR or ENABLE on one
+    // channel, each write judged by the model
+    refused_before = clear_part_refusals;
+    for (int c = 0; c < NC; c++) starts_before += m_clear_starts[c];
+    for (int n = 0; n < CLEAR_SWEEP; n++) begin
+      int target = $urandom_range(0, NC - 1);
+      for (int c = 0; c < NC; c++) apb_write(ch_addr(c, O_CTRL), 32'h0);
+      for (int c = 0; c < NC; c++) begin
+        apb_write(ch_addr(c, O_PART), {
+                  21'd0, 3'($urandom_range(0, 5)), 3'd0, 5'($urandom_range(0, TOTAL_UNITS - 1))},
+                  1'b0, 1'b0);
+      end
+      for (int c = 0; c < NC; c++) begin
+        if (c != target && chance(50)) apb_write(ch_addr(c, O_CTRL), 32'h1, 1'b0, 1'b0);
+      end
+      @(negedge clk);
+      for (int c = 0; c < NC; c++) if (c != target && chance(25)) lrn_busy[c] = 1'b1;
+      apb_write(ch_addr(target, O_CTRL), chance(75) ? 32'h10 : 32'h1, 1'b0, 1'b0);
+      lrn_busy = '0;
+      wait_clears();
+    end
+    for (int c = 0; c < NC; c++) sweep_starts += m_clear_starts[c];
+    sweep_starts -= starts_before;
+    $display("tb_host: clear sweep %0d refused for the partition alone, %0d clears started",
+             clear_part_refusals - refused_before, sweep_starts);
+    if (clear_part_refusals - refused_before < CLEAR_SWEEP / 10 || sweep_starts < CLEAR_SWEEP / 10) begin
+      fail("clear sweep too one-sided");
+    end
+
+    // Back to channel 0 disabled at unit 0 and the others enabled
+    for (int c = 0; c < NC; c++) apb_write(ch_addr(c, O_CTRL), 32'h0);
+    wait_clears();
+    for (int c = 0; c < NC; c++) set_partition(c, c << part_size_reset(), part_size_reset());
+    set_partition(0, 0, 0);
+    for (int c = 1; c < NC; c++) apb_write(ch_addr(c, O_CTRL), 32'h1);
+
+    for (int c = 0; c < NC; c++) begin
+      if (clear_pulses[c] != m_clear_starts[c]) begin
+        fail($sformatf(
+             "channel %0d: %0d clear starts, expected %0d", c, clear_pulses[c], m_clear_starts[c]));
+      end
+    end
+    apb_write(A_ERR_ST, 32'h1FF);
+    read_all_registers(1'b0);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // The register block alone at the small depth, two channels and eight
+  // partition units, where an aligned partition can run past the memory
+  localparam int SMALL_CHANNELS = 2;
+  localparam int SMALL_DEPTH = 1024;
+  localparam int SMALL_UNITS = SMALL_DEPTH * NB / 1024;
+  localparam int SMALL_SIZE_MAX = 3;
+
+  logic [11:0] sm_paddr = '0;
+  logic sm_psel = 1'b0;
+  logic sm_penable = 1'b0;
+  logic sm_pwrite = 1'b0;
+  logic [31:0] sm_pwdata = '0;
+  wire [31:0] sm_prdata;
+  wire sm_pready;
+  wire sm_pslverr;
+  wire [SMALL_CHANNELS-1:0] sm_ch_wr_en;
+  wire [7:0] sm_wr_offset;
+  wire [31:0] sm_wr_data;
+  wire [7:0] sm_rd_offset;
+  logic [SMALL_CHANNELS-1:0] sm_enable = '0;
+  logic [SMALL_CHANNELS-1:0] sm_busy = '0;
+  logic [SMALL_CHANNELS*5-1:0] sm_part_base = '0;
+  logic [SMALL_CHANNELS*3-1:0] sm_part_size = '0;
+  logic sm_init_done_in = 1'b1;
+  wire [63:0] sm_slot_table;
+  wire [15:0] sm_scrub_interval;
+  wire sm_scrub_en;
+  wire sm_init_done;
+  wire sm_irq_error;
+  wire sm_irq_event;
+
+  mlg_host_regs #(
+      .NUM_CHANNELS(SMALL_CHANNELS),
+      .BANK_DEPTH  (SMALL_DEPTH)
+  ) u_small_regs (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .apb_paddr            (sm_paddr),
+      .apb_psel             (sm_psel),
+      .apb_penable          (sm_penable),
+      .apb_pwrite           (sm_pwrite),
+      .apb_pwdata           (sm_pwdata),
+      .apb_prdata           (sm_prdata),
+      .apb_pready           (sm_pready),
+      .apb_pslverr          (sm_pslverr),
+      .hst_ch_wr_en         (sm_ch_wr_en),
+      .hst_wr_offset        (sm_wr_offset),
+      .hst_wr_data          (sm_wr_data),
+      .hst_rd_offset        (sm_rd_offset),
+      .hst_ch_rd_data       ('0),
+      .cfg_enable           (sm_enable),
+      .hst_busy             (sm_busy),
+      .cfg_part_base        (sm_part_base),
+      .cfg_part_size        (sm_part_size),
+      .hst_ch_tmr_fix_cnt   ('0),
+      .ing_err_valid        ('0),
+      .enc_overrun          ('0),
+      .hst_wdg_fire         ('0),
+      .lrn_lookup_corr_cnt  ('0),
+      .lrn_lookup_unc_cnt   ('0),
+      .lrn_insert_corr_cnt  ('0),
+      .lrn_insert_unc_cnt   ('0),
+      .sco_trigger_rise     ('0),
+      .tlm_token_drop       ('0),
+      .tlm_bp_drop          ('0),
+      .scb_degraded_set     ('0),
+      .scb_init_done        (sm_init_done_in),
+      .scb_corrected        (1'b0),
+      .scb_uncorrectable    (1'b0),
+      .scb_pass_done        (1'b0),
+      .hst_axi_corrected    (1'b0),
+      .hst_axi_uncorrectable(1'b0),
+      .hst_axi_wr_error     (1'b0),
+      .hst_axi_rd_error     (1'b0),
+      .lrn_tmr_fix          ('0),
+      .sco_tmr_fix          ('0),
+      .cfg_slot_table       (sm_slot_table),
+      .cfg_scrub_interval   (sm_scrub_interval),
+      .cfg_scrub_en         (sm_scrub_en),
+      .hst_init_done        (sm_init_done),
+      .irq_error            (sm_irq_error),
+      .irq_event            (sm_irq_event)
+  );
+
+  // Expected refusal of ENABLE or CLEAR on an idle, disabled channel
+  function automatic bit small_part_fault(input int base, input int size, input int other_base,
+                                          input int other_size, input bit other_blocked);
+    int span = 1 << size;
+    int other_span = 1 << other_size;
+    if (base % span != 0 || base + span > SMALL_UNITS) return 1;
+    return other_blocked && base < other_base + other_span && other_base < base + span;
+  endfunction
+
+  // One CTRL write of channel target with the partitions and states given,
+  // which the channel registers would hold from before its setup phase
+  task automatic small_ctrl_write(input int target, input logic [31:0] value, output bit slverr,
+                                  output bit written);
+    sm_psel = 1'b1;
+    sm_penable = 1'b0;
+    sm_pwrite = 1'b1;
+    sm_paddr = 12'(12'h100 * (target + 1));
+    sm_pwdata = value;
+    @(negedge clk);
+    sm_penable = 1'b1;
+    #1;
+    if (!sm_pready) fail("small depth: PREADY low in the access phase");
+    slverr  = sm_pslverr;
+    written = sm_ch_wr_en[target];
+    if (sm_ch_wr_en & ~(SMALL_CHANNELS'(1) << target)) fail("small depth: other channel written");
+    @(negedge clk);
+    sm_psel = 1'b0;
+    sm_penable = 1'b0;
+    @(negedge clk);
+  endtask
+
+  task automatic test_small_depth();
+    // Partitions of the other channel: every unit and the aligned sizes
+    localparam int NUM_OTHER = 6;
+    localparam int OTHER_BASE[NUM_OTHER] = '{0, 4, 6, 7, 0, 5};
+    localparam int OTHER_SIZE[NUM_OTHER] = '{2, 2, 1, 0, 3, 0};
+    int refused = 0;
+    int accepted = 0;
+    int misaligned_only = 0;
+    int past_only = 0;
+    int overlap_only = 0;
+    bit slverr;
+    bit written;
+    bit expected;
+
+    if (!sm_init_done) fail("small depth: initial clear not seen");
+    for (int target = 0; target < SMALL_CHANNELS; target++) begin
+      int other = 1 - target;
+      // Other channel idle, enabled, busy, or both
+      for (int state = 0; state < 4; state++) begin
+        for (int o = 0; o < NUM_OTHER; o++) begin
+          for (int base = 0; base < 32; base++) begin
+            for (int size = 0; size <= SMALL_SIZE_MAX; size++) begin
+              for (int command = 0; command < 2; command++) begin
+                bit blocked = state != 0;
+                bit misaligned = base % (1 << size) != 0;
+                bit past = base + (1 << size) > SMALL_UNITS;
+                sm_part_base[target*5+:5] = 5'(base);
+                sm_part_size[target*3+:3] = 3'(size);
+                sm_part_base[other*5+:5] = 5'(OTHER_BASE[o]);
+                sm_part_size[other*3+:3] = 3'(OTHER_SIZE[o]);
+                sm_enable = '0;
+                sm_busy = '0;
+                sm_enable[other] = state[0];
+                sm_busy[other] = state[1];
+                expected = small_part_fault(base, size, OTHER_BASE[o], OTHER_SIZE[o], blocked);
+                small_ctrl_write(target, command ? 32'h1 : 32'h10, slverr, written);
+                if (slverr !== expected || written === expected) begin
+                  fail($sformatf(
+                       "small depth: %s of channel %0d at %0d size %0d, other at %0d size %0d state %0d: PSLVERR %b, written %b",
+                       command ? "ENABLE" : "CLEAR",
+                       target,
+                       base,
+                       size,
+                       OTHER_BASE[o],
+                       OTHER_SIZE[o],
+                       state,
+                       slverr,
+                       written
+                       ));
+                end
+                if (expected) refused++;
+                else accepted++;
+                if (misaligned && !past) misaligned_only++;
+                if (past && !misaligned) past_only++;
+                if (expected && !misaligned && !past) overlap_only++;
+              end
+            end
+          end
+        end
+      end
+    end
+    sm_enable = '0;
+    sm_busy = '0;
+
+    // The case the proof on the top level found: channel 1 at unit 8
+    sm_part_base = {5'd8, 5'd0};
+    sm_part_size = {3'd0, 3'd2};
+    small_ctrl_write(1, 32'h10, slverr, written);
+    if (!slverr || written) fail("small depth: CLEAR accepted at unit 8");
+    past_only++;
+
+    $display(
+        "tb_host: small depth %0d refused, %0d accepted, misaligned %0d, past %0d, overlap %0d",
+        refused, accepted, misaligned_only, past_only, overlap_only);
+    if (misaligned_only == 0 || past_only < 2 || overlap_only == 0 || accepted == 0) begin
+      fail("small depth: a refusal cause not reached");
+    end
+  endtask
+
   // One interrupt cause at a time, with and without its enable
   task automatic raise_cause(input int cause);
     @(negedge clk);
@@ -2524,7 +2895,12 @@ module tb;
             apb_write(ch_addr(c, off), chance(80) ? legal_value(off, c) : $urandom, 1'b0, 1'b0);
           end
         end else if (pick < 45) begin
-          apb_write(ch_addr(c, O_CTRL), $urandom & 32'h0000_FF1F, 1'b0, 1'b0);
+          // Some writes disable the channel or ask for a clear alone, so that
+          // clears meet idle channels with random partitions
+          logic [31:0] ctrl = $urandom & 32'h0000_FF1F;
+          if (chance(15)) ctrl = 32'h0;
+          else if (chance(25)) ctrl = (ctrl & 32'h0000_FF0E) | 32'h10;
+          apb_write(ch_addr(c, O_CTRL), ctrl, 1'b0, 1'b0);
         end else if (pick < 50) begin
           apb_write(ch_addr(c, O_STATUS), $urandom, 1'b0, 1'b0);
         end else if (pick < 55) begin
@@ -2840,6 +3216,10 @@ module tb;
     test_register_access();
     $display("tb_host: %0d cycles, locks", cycles);
     test_locks();
+    $display("tb_host: %0d cycles, clear checks", cycles);
+    test_clear_checks();
+    $display("tb_host: %0d cycles, small depth", cycles);
+    test_small_depth();
     $display("tb_host: %0d cycles, interrupts", cycles);
     test_interrupts();
     $display("tb_host: %0d cycles, tmr", cycles);
@@ -2847,7 +3227,9 @@ module tb;
     $display("tb_host: %0d cycles, watchdog", cycles);
     test_watchdog();
     $display("tb_host: %0d cycles, random", cycles);
+    clear_part_refusals = 0;
     test_random(25);
+    $display("tb_host: %0d random clears refused for their partition alone", clear_part_refusals);
     $display("tb_host: %0d cycles, axi", cycles);
     test_axi();
     check_memory_image("after AXI traffic");
