@@ -438,6 +438,17 @@ void Bench::after_edge() {
 
   model_.sync(edge);
   if (on_edge) on_edge();
+
+  // a split write ends on the bus and meets the model at its own edge,
+  // whatever the test does before it ends the write
+  if (apb_fire_ && apb_split_) {
+    top_->apb_psel = 0;
+    top_->apb_penable = 0;
+    top_->apb_pwrite = 0;
+    model_.apb_write(edge, apb_addr_, apb_wdata_, apb_slverr_);
+    apb_split_ = false;
+    apb_told_ = true;
+  }
 }
 
 void Bench::drive_pixels() {
@@ -528,7 +539,7 @@ void Bench::drive_axi() {
 // ---------------------------------------------------------------------------
 // Reset
 
-void Bench::assert_reset() {
+void Bench::assert_reset(bool keep_apb) {
   top_->rst_n = 0;
   reset_asserted_ = cycle_;
   reset_released_ = false;
@@ -544,9 +555,11 @@ void Bench::assert_reset() {
   aw_active_ = w_active_ = ar_active_ = false;
   b_prev_stall_ = r_prev_stall_ = tlm_prev_stall_ = false;
   tlm_words_.clear();
-  apb_phase_ = ApbPhase::Idle;
-  top_->apb_psel = 0;
-  top_->apb_penable = 0;
+  if (!keep_apb) {
+    apb_phase_ = ApbPhase::Idle;
+    top_->apb_psel = 0;
+    top_->apb_penable = 0;
+  }
   top_->pix_tvalid = 0;
   top_->axi_awvalid = 0;
   top_->axi_wvalid = 0;
@@ -696,6 +709,16 @@ void Bench::wait_apb_done(const char* what) {
 }
 
 bool Bench::apb_write(uint32_t addr, uint32_t data) {
+  start_write(addr, data);
+  return apb_end_write();
+}
+
+void Bench::apb_begin_write(uint32_t addr, uint32_t data) {
+  start_write(addr, data);
+  apb_split_ = true;
+}
+
+void Bench::start_write(uint32_t addr, uint32_t data) {
   Vmlg_top& t = *top_;
   apb_held_ = false;
   apb_started_in_safe_ = safe_certain();
@@ -712,12 +735,23 @@ bool Bench::apb_write(uint32_t addr, uint32_t data) {
   apb_phase_ = ApbPhase::Access;
   apb_done_ = false;
   apb_wait_ = 0;
+  apb_addr_ = addr & 0xFFF;
+  apb_wdata_ = data;
+  apb_split_ = false;
+  apb_told_ = false;
+}
+
+bool Bench::apb_end_write() {
+  Vmlg_top& t = *top_;
+  const uint32_t addr = apb_addr_;
+  const uint32_t data = apb_wdata_;
   wait_apb_done("APB write never completed");
   t.apb_psel = 0;
   t.apb_penable = 0;
   t.apb_pwrite = 0;
   check_apb_late(addr);
-  model_.apb_write(apb_done_edge_, addr, data, apb_slverr_);
+  if (!apb_told_) model_.apb_write(apb_done_edge_, addr, data, apb_slverr_);
+  apb_told_ = false;
   if (!model_.errors().empty()) fail("model: " + model_.errors().front());
   return apb_slverr_;
 }

@@ -91,8 +91,8 @@ class Bench {
   }
   void note(const std::string& text);
 
-  // reset
-  void assert_reset();
+  // reset; with keep_apb an APB access in progress stays on the pins
+  void assert_reset(bool keep_apb = false);
   void release_reset();
   void reset(int low_cycles = 10);
   bool in_reset() const { return !reset_released_; }
@@ -109,6 +109,12 @@ class Bench {
 
   // APB
   bool apb_write(uint32_t addr, uint32_t data);
+  // A write in two steps, so that a test can act while it is open: the
+  // setup phase and the first access cycle, then the wait for PREADY
+  void apb_begin_write(uint32_t addr, uint32_t data);
+  bool apb_end_write();
+  uint64_t apb_done_edge() const { return apb_done_edge_; }
+  bool apb_open() const { return apb_phase_ == ApbPhase::Access && !apb_done_; }
   uint32_t apb_read(uint32_t addr);
   void write_ok(uint32_t addr, uint32_t data);
   void write_refused(uint32_t addr, uint32_t data);
@@ -196,6 +202,7 @@ class Bench {
   void wrck_event();
   void clock_pulse();
   void wait_apb_done(const char* what);
+  void start_write(uint32_t addr, uint32_t data);
 
   VerilatedContext* context_;
   std::unique_ptr<Vmlg_top> top_;
@@ -256,6 +263,8 @@ class Bench {
   uint64_t apb_done_edge_ = 0;
   int apb_wait_ = 0;
   bool apb_fire_ = false;
+  bool apb_split_ = false;  // write begun by apb_begin_write
+  bool apb_told_ = false;   // and already handed to the model
 
   // downlink sink
   std::function<bool(uint64_t)> sink_ready_;

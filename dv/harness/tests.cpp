@@ -212,7 +212,7 @@ HARNESS_TEST(registers, 400000) {
     bench.write_ok(ch_reg(c, 0x30), 104);
   }
   bench.write_ok(0x010, static_cast<uint32_t>(rng()));
-  bench.write_ok(0x014, static_cast<uint32_t>(rng()));
+  bench.apb_write(0x014, static_cast<uint32_t>(rng()));
   bench.write_ok(0x018, 8 | (1 << 16));
   bench.write_ok(0x018, 0xFFFF);
   bench.write_ok(0x024, 0x1FF);

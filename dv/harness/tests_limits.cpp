@@ -2,6 +2,7 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
+#include <map>
 
 #include "tests.h"
 #include "tmr_access.h"
@@ -931,6 +932,157 @@ HARNESS_TEST(sequence_wrap, 4600000) {
   finish(bench);
   bench.on_packet = nullptr;
   bench.require(seen == static_cast<uint64_t>(frames), "saw " + str(seen) + " packets of " + str(frames));
+}
+
+// ---------------------------------------------------------------------------
+// Frames in flight
+
+namespace {
+
+// Two tiles of one tile row: tile 0 from a pool of 16 noise tiles, so that
+// later frames repeat earlier tiles, and tile 1 fresh noise
+Image numbered_frame(std::mt19937_64& rng, const std::vector<Image>& pool, int id) {
+  Image img;
+  img.w = 32;
+  img.h = 16;
+  img.pix.resize(32 * 16);
+  const int high = (id >> 4) & 15;
+  for (int y = 0; y < 16; ++y)
+    for (int x = 0; x < 16; ++x) {
+      img.pix[y * 32 + x] = pool[id & 15].at(x, y);
+      img.pix[y * 32 + 16 + x] = static_cast<uint16_t>(256 * high + 64 + rng() % 128);
+    }
+  return img;
+}
+
+}  // namespace
+
+// Ingest drops a frame when four of its channel are in flight, but only a
+// long stall of learning control can get there, and a legal slot table rules
+// that out. The table that would do it, channel 0 in one slot of sixteen, is
+// refused. The test then runs channel 0 as close to the limit as a legal
+// table allows: three slots six apart, a partition of 16,384 words and a
+// swap at the first of a long run of 32x16 frames at one pixel per cycle, so
+// that the clear of the old half must land within the 32-frame hold-off while
+// channels 1 to 3 clear their partitions without pause, the host uploads and
+// the scrubber runs at its shortest interval. No frame may be dropped or
+// overrun, every packet and counter must match the model, and no STATUS read
+// may show SHADOW_ON while the clear still runs. The packet times give an
+// upper bound on the frames in flight at each record, which the test reports.
+HARNESS_TEST(frames_in_flight, 400000) {
+  bench.require(kChannels == 4, "the other channels' clears are needed to slow channel 0's clear");
+  constexpr int kFrameCount = 60;
+  constexpr int kPartitionCode = 4;
+  const uint64_t starved = 0x5413213213213210ull;  // channel 0 in slot 0 only
+  const uint64_t lean = 0x2312031250132410ull;     // channel 0 in 0, 6 and 11
+  int lean_slots = 0;
+  for (int slot = 0; slot < mlg::kSlots; ++slot) lean_slots += ((lean >> (4 * slot)) & 0xF) == 0;
+  bench.require(!mlg::slot_table_legal(starved, kChannels) && mlg::slot_table_legal(lean, kChannels) &&
+                    mlg::slot_table_gap(lean, 0) == 6 && lean_slots == 3,
+                "stimulus: slot tables");
+
+  std::mt19937_64& rng = bench.rng();
+  std::vector<Image> pool;
+  for (int i = 0; i < 16; ++i) {
+    Image tile = flat_image(16, 16, 0);
+    for (auto& p : tile.pix) p = static_cast<uint16_t>(256 * i + 64 + rng() % 128);
+    pool.push_back(tile);
+  }
+  std::vector<Image> frames;
+  for (int i = 0; i < kFrameCount; ++i) frames.push_back(numbered_frame(rng, pool, i));
+
+  start(bench);
+  mlg::Model& model = bench.model();
+  std::map<uint32_t, uint64_t> packet_start;
+  bench.on_packet = [&packet_start](const mlg::ObservedPacket& p) {
+    if (p.bytes[11] != 0) return;
+    packet_start[(static_cast<uint32_t>(p.bytes[6]) << 24) | (p.bytes[7] << 16) | (p.bytes[8] << 8) | p.bytes[9]] =
+        p.first_edge;
+  };
+
+  bench.write_ok(0x010, static_cast<uint32_t>(starved));
+  bench.write_refused(0x014, static_cast<uint32_t>(starved >> 32));
+  bench.write_ok(0x010, static_cast<uint32_t>(lean));
+  bench.write_ok(0x014, static_cast<uint32_t>(lean >> 32));
+  bench.write_ok(0x018, 8 | (1 << 16));
+  const int other_base[] = {0, 16, 24, 28};
+  const int other_size[] = {0, 3, 2, 0};
+  for (int c = 1; c < kChannels; ++c)
+    bench.write_ok(ch_reg(c, kPartition), static_cast<uint32_t>(other_base[c] | (other_size[c] << 8)));
+  auto restart_clears = [&] {
+    for (int c = 1; c < kChannels; ++c) {
+      if ((bench.apb_peek(ch_reg(c, kStatus)) & 0x22) != 0) continue;
+      model.channel_idle(c);
+      bench.write_ok(ch_reg(c, kCtrl), 16);
+    }
+  };
+  restart_clears();
+  Uploader uploader;
+  uploader.ranges.emplace_back(30 * 1024, 2048);
+  bench.on_edge = [&] { uploader.step(bench); };
+
+  ChannelSetup s;
+  s.width = 2;
+  s.height = 1;
+  s.aging = true;
+  s.part_base = 0;
+  s.part_size = kPartitionCode;
+  s.token_rate = 0xFFFF;
+  s.token_depth = 0xFFFF;
+  setup_channel(bench, 0, s);
+  bench.write_ok(ch_reg(0, kCtrl), ctrl_value(s, true) | kSwapBit);
+  for (const Image& img : frames) send(bench, 0, img);
+
+  // STATUS of channel 0: CLEARING is bit 5, SHADOW_ON bit 6
+  // polls around the end of the clear and the rise of SHADOW_ON
+  uint64_t last_clearing = 0, first_idle = 0, before_shadow = 0, first_shadow = 0, previous = 0;
+  while (!bench.pixels_idle(0)) {
+    restart_clears();
+    const uint32_t status = bench.apb_peek(ch_reg(0, kStatus));
+    const bool clearing = (status >> 5) & 1;
+    const bool shadow = (status >> 6) & 1;
+    if (clearing && shadow)
+      bench.fail("channel 0 shows SHADOW_ON while its clear still runs (STATUS " + str(status) + ")");
+    if (clearing) {
+      last_clearing = bench.cycle();
+      first_idle = 0;
+    } else if (last_clearing != 0 && first_idle == 0) {
+      first_idle = bench.cycle();
+    }
+    if (shadow && first_shadow == 0 && last_clearing != 0) {
+      first_shadow = bench.cycle();
+      before_shadow = previous;
+    }
+    previous = bench.cycle();
+    bench.run(8);
+  }
+  bench.on_edge = nullptr;
+  finish(bench);
+  bench.on_packet = nullptr;
+  bench.require(first_idle != 0 && first_shadow != 0, "stimulus: the clear or the end of the hold-off was not seen");
+
+  // A summary is taken no later than the start of its own packet or of any
+  // later one, so a record counts as in flight at most until then
+  const auto& summaries = model.summaries(0);
+  bench.require(summaries.size() == static_cast<size_t>(kFrameCount), "stimulus: channel 0 records");
+  std::vector<uint64_t> taken_by(summaries.size(), UINT64_MAX);
+  uint64_t bound = UINT64_MAX;
+  for (size_t r = summaries.size(); r-- > 0;) {
+    const auto found = packet_start.find(static_cast<uint32_t>(r));
+    if (found != packet_start.end()) bound = std::min(bound, found->second);
+    taken_by[r] = bound;
+  }
+  size_t most = 0;
+  for (size_t j = 0; j < summaries.size(); ++j) {
+    size_t in_flight = 0;
+    for (size_t r = 0; r < j; ++r) in_flight += taken_by[r] >= summaries[j].end_edge;
+    most = std::max(most, in_flight);
+  }
+  const uint32_t latency = bench.apb_peek(ch_reg(0, kLatency)) & 0xFFFF;
+  std::printf("frames_in_flight: starving table refused; with three slots the clear ended %lld to %llu cycles before "
+              "SHADOW_ON rose, at most %zu earlier frames in flight at any record, latency %u cycles, %u packets\n",
+              static_cast<long long>(before_shadow) - static_cast<long long>(first_idle),
+              static_cast<unsigned long long>(first_shadow - last_clearing), most, latency, model.packets_seen(0));
 }
 
 }  // namespace harness

@@ -4,6 +4,7 @@
 #include <array>
 #include <cstdint>
 #include <deque>
+#include <functional>
 #include <string>
 #include <vector>
 
@@ -111,6 +112,29 @@ struct ObservedPacket {
 std::array<uint8_t, kPacketBytes> build_packet(const Summary& s, int apid, int channel, uint32_t seq,
                                                uint32_t token_drops, uint32_t bp_drops);
 
+// Slot table, slot s in bits 4s+3:4s
+constexpr int kSlots = 16;
+constexpr int kOwnerScrub = 4;
+constexpr int kOwnerHost = 5;
+constexpr uint64_t kResetSlotTable = 0x3210543210543210ull;
+// Every channel of the build owns a slot in any six in a row, the scrubber
+// at least one and the host one or two, and no owner has two slots closer
+// than three round the wheel
+bool slot_table_legal(uint64_t table, int channels);
+// Largest distance in slots between consecutive slots of one owner (G), 0
+// when the owner has none
+int slot_table_gap(uint64_t table, int owner);
+
+// What happened to a frame that ingest or the encoder could not queue. Both
+// depend on memory timing, so a test that provokes them tells the model, frame
+// by frame, what it saw.
+struct FlightOracle {
+  // frame counts the frame starts of the channel since reset, from 0; edge is
+  // the acceptance of pixel (W - 1, 15)
+  std::function<bool(uint32_t frame, uint64_t edge)> limit_drop;
+  std::function<bool(uint32_t frame, int tile_row, uint64_t edge)> encoder_overrun;
+};
+
 class TokenBucket {
  public:
   void reset(uint32_t depth, uint64_t edge);
@@ -174,6 +198,12 @@ class Model {
   void insert_upset(int ch, int addr, uint64_t prior, const std::vector<int>& bits, RmwPoint point);
   // A TMR vote corrected one disagreeing copy
   void tmr_fix();
+
+  // Frames in flight and encoder overruns; the oracle survives a reset
+  void set_flight_oracle(int ch, FlightOracle oracle);
+  uint64_t slot_table() const { return slot_table_; }
+  // Whether a write of CTRL of channel ch would be refused now
+  Tri ctrl_refused(int ch, uint32_t data) const;
 
   // Drop accounting at the end of a test: every summary without a packet
   // is a token drop or, if a packet could still be in the buffer, a
@@ -263,6 +293,7 @@ class Model {
 
     // ingest
     Ingest state = Ingest::Idle;
+    uint32_t frame_starts = 0;
     int x = 0;
     int y = 0;
     int frame_w = 16;
@@ -309,7 +340,7 @@ class Model {
   void tile_row_done(int ch);
   void learn_boundary(int ch);
   void process_tile(int ch, int col, int row, const TileFeatures& f);
-  void process_marker(int ch, uint64_t edge, bool aborted, bool watchdog);
+  void process_marker(int ch, uint64_t edge, bool aborted, bool watchdog, bool overrun = false);
   int half_row(int ch, int half, uint32_t idx) const;
 
   // registers
@@ -319,7 +350,9 @@ class Model {
   Expect read_global(uint32_t offset) const;
   Tri channel_busy(int ch) const;
   bool resolve(Tri refused, bool seen_slverr, uint32_t addr, uint32_t data);
-  bool partition_ok_for_enable(int ch, Tri* overlap) const;
+  // Aligned and inside the memory; overlap says whether it meets the
+  // partition of another channel that is enabled or busy
+  bool partition_usable(int ch, Tri* overlap) const;
   void set_err(int cause);
   void update_bucket_settings(uint64_t edge, int ch);
   void count_ecc(Ecc status, uint32_t* corrected, uint32_t* uncorrectable);
@@ -332,8 +365,10 @@ class Model {
   bool quiet_ = true;
   Tri init_done_ = Tri::No;
 
-  // global registers
-  uint32_t slot0_ = 0, slot1_ = 0;
+  // global registers; SLOT_TABLE0 reads the next low half, SLOT_TABLE1 the
+  // high half of the table in use
+  uint32_t slot_next_low_ = 0;
+  uint64_t slot_table_ = kResetSlotTable;
   uint32_t scrub_interval_ = 32;
   bool scrub_enable_ = true;
   uint32_t irq_err_status_ = 0, irq_err_enable_ = 0, irq_evt_status_ = 0, irq_evt_enable_ = 0;
@@ -341,6 +376,9 @@ class Model {
   uint32_t host_corr_ = 0, host_unc_ = 0, axi_errors_ = 0;
   uint64_t flips_ = 0;
   uint32_t tmr_fixes_ = 0;
+
+  // test control, kept across resets
+  std::vector<FlightOracle> oracle_;
 };
 
 }  // namespace mlg

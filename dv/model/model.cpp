@@ -43,7 +43,59 @@ std::string hex(uint64_t v) {
 
 }  // namespace
 
-Model::Model(Build build) : build_(build), mem_(build.total_words()), chan_(build.channels) { reset(0); }
+Model::Model(Build build)
+    : build_(build),
+      mem_(build.total_words()),
+      chan_(build.channels),
+      oracle_(build.channels) {
+  reset(0);
+}
+
+// ---------------------------------------------------------------------------
+// Slot table
+
+namespace {
+
+std::vector<int> owner_slots(uint64_t table, int owner) {
+  std::vector<int> slots;
+  for (int s = 0; s < kSlots; ++s)
+    if (static_cast<int>((table >> (4 * s)) & 0xF) == owner) slots.push_back(s);
+  return slots;
+}
+
+}  // namespace
+
+bool slot_table_legal(uint64_t table, int channels) {
+  std::vector<int> owners;
+  for (int c = 0; c < channels; ++c) owners.push_back(c);
+  owners.push_back(kOwnerScrub);
+  owners.push_back(kOwnerHost);
+  for (int owner : owners) {
+    const std::vector<int> slots = owner_slots(table, owner);
+    if (slots.empty()) return false;
+    if (owner < kOwnerScrub && slot_table_gap(table, owner) > 6) return false;
+    if (owner == kOwnerHost && slots.size() > 2) return false;
+    for (size_t i = 0; i < slots.size(); ++i)
+      for (size_t j = i + 1; j < slots.size(); ++j) {
+        const int d = slots[j] - slots[i];
+        if (std::min(d, kSlots - d) < 3) return false;
+      }
+  }
+  return true;
+}
+
+int slot_table_gap(uint64_t table, int owner) {
+  const std::vector<int> slots = owner_slots(table, owner);
+  if (slots.empty()) return 0;
+  int gap = 0;
+  for (size_t i = 0; i < slots.size(); ++i) {
+    const int next = i + 1 < slots.size() ? slots[i + 1] : slots[0] + kSlots;
+    gap = std::max(gap, next - slots[i]);
+  }
+  return gap;
+}
+
+void Model::set_flight_oracle(int ch, FlightOracle oracle) { oracle_.at(ch) = std::move(oracle); }
 
 void Model::error(const std::string& text) {
   if (errors_.size() < 200) errors_.push_back(text);
@@ -70,8 +122,8 @@ void Model::reset(uint64_t edge) {
   quiet_ = true;
   init_done_ = Tri::Either;
 
-  slot0_ = 0x10543210;
-  slot1_ = 0x32105432;
+  slot_next_low_ = static_cast<uint32_t>(kResetSlotTable);
+  slot_table_ = kResetSlotTable;
   scrub_interval_ = 32;
   scrub_enable_ = true;
   irq_err_status_ = irq_err_enable_ = irq_evt_status_ = irq_evt_enable_ = 0;
@@ -188,6 +240,7 @@ void Model::pixel(uint64_t edge, int ch, uint16_t data, bool sof, bool eol, bool
 void Model::start_frame(int ch) {
   Channel& c = chan_[ch];
   c.state = Ingest::InFrame;
+  ++c.frame_starts;
   c.x = 0;
   c.y = 0;
   c.frame_w = 16 * c.width;
@@ -246,6 +299,17 @@ void Model::check_pixel(int ch, uint64_t edge, uint16_t value, bool eol, bool la
     return;
   }
 
+  // four frames in flight: the frame is dropped here instead of getting its record
+  const FlightOracle& oracle = oracle_[ch];
+  if (c.y == 15 && last_column && oracle.limit_drop && oracle.limit_drop(c.frame_starts - 1, edge)) {
+    inc(c.overruns);
+    set_err(kErrOverrun);
+    c.state = Ingest::Dropping;
+    c.rec = Record{};
+    c.trig_count = 0;
+    return;
+  }
+
   // dead pixels and saturation
   bool dead = false;
   for (uint32_t e : c.dead) {
@@ -271,6 +335,13 @@ void Model::check_pixel(int ch, uint64_t edge, uint16_t value, bool eol, bool la
   ++c.y;
   if (c.y % 16 == 0) {
     c.last_row_due = edge + 256ull * static_cast<uint64_t>(w / 16);
+    if (oracle.encoder_overrun && oracle.encoder_overrun(c.frame_starts - 1, c.y / 16 - 1, edge)) {
+      inc(c.overruns);
+      set_err(kErrOverrun);
+      process_marker(ch, edge, true, false, true);
+      c.state = Ingest::Dropping;
+      return;
+    }
     tile_row_done(ch);
   }
   if (c.y == h) {
@@ -433,7 +504,7 @@ void Model::process_tile(int ch, int col, int row, const TileFeatures& f) {
   c.trace.push_back(std::move(t));
 }
 
-void Model::process_marker(int ch, uint64_t edge, bool aborted, bool watchdog) {
+void Model::process_marker(int ch, uint64_t edge, bool aborted, bool watchdog, bool overrun) {
   Channel& c = chan_[ch];
   if (c.boundary_pending) {
     learn_boundary(ch);
@@ -448,6 +519,7 @@ void Model::process_marker(int ch, uint64_t edge, bool aborted, bool watchdog) {
   s.rec = c.rec;
   s.rec.aborted = aborted;
   s.rec.watchdog = watchdog;
+  s.rec.overrun = overrun;
   s.rec.trigger = c.trigger;
   s.degraded = c.degraded_uncertain ? -1 : (c.degraded ? 1 : 0);
   c.summaries.push_back(s);
@@ -686,7 +758,7 @@ Tri Model::channel_busy(int ch) const {
   return tri_or(c.busy_after_disable, c.clearing);
 }
 
-bool Model::partition_ok_for_enable(int ch, Tri* overlap) const {
+bool Model::partition_usable(int ch, Tri* overlap) const {
   const Channel& c = chan_[ch];
   const int blocks = 1 << c.part_size;
   *overlap = Tri::No;
@@ -701,6 +773,32 @@ bool Model::partition_ok_for_enable(int ch, Tri* overlap) const {
     if (first < ol && of < last) *overlap = tri_or(*overlap, channel_busy(o));
   }
   return true;
+}
+
+Tri Model::ctrl_refused(int ch, uint32_t data) const {
+  const Channel& c = chan_[ch];
+  const bool new_enable = data & 1;
+  const bool clear = (data >> 4) & 1;
+  Tri refused = ((data >> 8) & 0xFF) == 1 ? Tri::Yes : Tri::No;
+  if (new_enable && !c.enable) {
+    Tri overlap = Tri::No;
+    if (init_done_ == Tri::No) refused = Tri::Yes;
+    if (init_done_ == Tri::Either) refused = tri_or(refused, Tri::Either);
+    refused = tri_or(refused, channel_busy(ch));
+    if (!partition_usable(ch, &overlap)) refused = Tri::Yes;
+    refused = tri_or(refused, overlap);
+  }
+
+  // a clear gets the enable's partition checks, so that it never wraps
+  // past the memory or lands in another channel's filter
+  if (clear) {
+    Tri overlap = Tri::No;
+    refused = tri_or(refused, channel_busy(ch));
+    if (new_enable) refused = Tri::Yes;
+    if (!partition_usable(ch, &overlap)) refused = Tri::Yes;
+    refused = tri_or(refused, overlap);
+  }
+  return refused;
 }
 
 bool Model::resolve(Tri refused, bool seen_slverr, uint32_t addr, uint32_t data) {
@@ -742,11 +840,14 @@ void Model::write_global(uint32_t offset, uint32_t data, bool seen_slverr) {
   const uint32_t addr = offset;
   switch (offset) {
     case 0x10:
-      if (resolve(refused, seen_slverr, addr, data)) slot0_ = data;
+      if (resolve(refused, seen_slverr, addr, data)) slot_next_low_ = data;
       return;
-    case 0x14:
-      if (resolve(refused, seen_slverr, addr, data)) slot1_ = data;
+    case 0x14: {
+      const uint64_t table = (static_cast<uint64_t>(data) << 32) | slot_next_low_;
+      if (!slot_table_legal(table, build_.channels)) refused = Tri::Yes;
+      if (resolve(refused, seen_slverr, addr, data)) slot_table_ = table;
       return;
+    }
     case 0x18:
       if ((data & 0xFFFF) < 8) refused = Tri::Yes;
       if (resolve(refused, seen_slverr, addr, data)) {
@@ -792,20 +893,7 @@ void Model::write_channel(uint64_t edge, int ch, uint32_t offset, uint32_t data,
       const bool new_enable = data & 1;
       const bool clear = (data >> 4) & 1;
       const int period = (data >> 8) & 0xFF;
-      range(period == 1);
-      if (new_enable && !c.enable) {
-        Tri overlap = Tri::No;
-        if (init_done_ == Tri::No) refused = Tri::Yes;
-        if (init_done_ == Tri::Either) refused = tri_or(refused, Tri::Either);
-        refused = tri_or(refused, channel_busy(ch));
-        if (!partition_ok_for_enable(ch, &overlap)) refused = Tri::Yes;
-        refused = tri_or(refused, overlap);
-      }
-      if (clear) {
-        refused = tri_or(refused, channel_busy(ch));
-        // enabling and clearing in one write is not defined
-        if (new_enable) refused = tri_or(refused, Tri::Either);
-      }
+      refused = ctrl_refused(ch, data);
       if (!resolve(refused, seen_slverr, addr, data)) return;
       quiet_ = false;
       if (c.enable && !new_enable) {
@@ -980,8 +1068,8 @@ Expect Model::read_global(uint32_t offset) const {
       }
       return e;
     }
-    case 0x10: return {slot0_, all};
-    case 0x14: return {slot1_, all};
+    case 0x10: return {slot_next_low_, all};
+    case 0x14: return {static_cast<uint32_t>(slot_table_ >> 32), all};
     case 0x18: return {scrub_interval_ | (scrub_enable_ ? 1u << 16 : 0), all};
     case 0x20: return {irq_err_status_, if_quiet};
     case 0x24: return {irq_err_enable_, all};

@@ -398,6 +398,222 @@ void test_registers() {
   check_no_errors(m, "registers");
 }
 
+void test_slot_table() {
+  check(slot_table_legal(kResetSlotTable, 4) && slot_table_legal(kResetSlotTable, 1), "reset table is legal");
+  check(slot_table_gap(kResetSlotTable, 0) == 6 && slot_table_gap(kResetSlotTable, kOwnerHost) == 10,
+        "reset table has G = 6 for channels, 10 for the host");
+  // channel 0 in five slots, channels 1 to 3 in three, scrubber and host in one
+  const uint64_t rich = 0x3210530210430210ull;
+  check(slot_table_legal(rich, 4) && slot_table_legal(rich, 1) && slot_table_gap(rich, 0) == 4, "five slots for channel 0");
+  check(!slot_table_legal(0x5413213213213210ull, 4), "channel 0 in one slot, G = 16");
+  check(!slot_table_legal(0x3210543310543210ull, 4), "channel 3 in slots 8 and 9, channel 2 twelve apart");
+  check(!slot_table_legal(0x3210543210541230ull, 4), "channel 3 in slots 15 and 1, two apart round the wheel");
+  check(slot_table_legal(kResetSlotTable | (0xFull << 20), 4), "host keeps slot 11");
+  check(!slot_table_legal(kResetSlotTable | (0xFull << 20) | (0xFull << 44), 4), "no host slot");
+  check(!slot_table_legal(0x3210FFFF10FFFF10ull, 4), "no scrubber or host");
+  check(!slot_table_legal(0x3215543210543210ull, 4), "host in three slots, two of them adjacent");
+  // one channel: channel 0 in 0, 5 and 10, scrubber in 7
+  check(slot_table_legal(0xFFFFF0FF4F0FFF50ull, 1), "host in slot 1");
+  check(!slot_table_legal(0xFFFFF0FF4F0F5F50ull, 1), "host in slots 1 and 3");
+  check(!slot_table_legal(0xFF5FF0FF4F05FF50ull, 1), "host in slots 1, 4 and 13");
+  check(slot_table_legal(0xFF5FF0FF4F0FFF50ull, 1), "host in slots 1 and 13");
+  check(slot_table_legal(0xFF5330664E022110ull, 1), "small build ignores channels 1 to 3 and codes 6 to 14");
+  check(!slot_table_legal(0xFF5330664E022110ull, 4), "the same table is illegal with four channels");
+
+  Model m(Build{4, 4096});
+  m.set_init_done(true);
+  check(m.apb_expect(0x010).value == 0x10543210 && m.apb_expect(0x014).value == 0x32105432, "slot table resets");
+  // the specification's example: refused, both halves unchanged
+  m.apb_write(10, 0x010, 0x10543210, false);
+  m.apb_write(12, 0x014, 0x32105433, true);
+  check(m.apb_expect(0x010).value == 0x10543210 && m.apb_expect(0x014).value == 0x32105432, "refused table");
+  check((m.irq_err_status() >> 6) & 1, "refused table sets the config cause");
+  // the low half reads as written even when the pair is refused
+  m.apb_write(14, 0x010, 0x13213210, false);
+  m.apb_write(16, 0x014, 0x32105433, true);
+  check(m.apb_expect(0x010).value == 0x13213210 && m.apb_expect(0x014).value == 0x32105432, "next low half");
+  check(m.slot_table() == kResetSlotTable, "table in use unchanged");
+  m.apb_write(18, 0x010, 0x10430210, false);
+  m.apb_write(20, 0x014, 0x32105302, false);
+  check(m.slot_table() == rich && m.apb_expect(0x014).value == 0x32105302, "legal table in use");
+  check_no_errors(m, "slot table");
+
+  // a design that takes an illegal table is an error
+  m.apb_write(22, 0x014, 0xFFFFFFFF, false);
+  check(!m.errors().empty(), "illegal table accepted is reported");
+}
+
+void test_frames_in_flight() {
+  // 32x16 frames, one tile row each: frame 1 dropped at the limit, frame 2
+  // overruns the encoder on its only row, frames 0 and 3 get their tiles
+  Model m(Build{1, 1024});
+  m.set_init_done(true);
+  std::vector<uint64_t> asked;
+  FlightOracle oracle;
+  oracle.limit_drop = [&asked](uint32_t frame, uint64_t edge) {
+    asked.push_back(edge);
+    return frame == 1;
+  };
+  oracle.encoder_overrun = [](uint32_t frame, int row, uint64_t) { return frame == 2 && row == 0; };
+  m.set_flight_oracle(0, oracle);
+  uint64_t edge = 10;
+  m.apb_write(edge++, 0x108, 2 | (1 << 16), false);
+  edge = enable_channel(m, 0, edge, 2);
+  for (int f = 0; f < 4; ++f) {
+    feed_frame(m, 0, edge, 32, 16, [f](int x, int y) { return static_cast<uint16_t>((x * 31 + y * 7 + f * 401) & 0xFFF); });
+    edge += 20;
+  }
+  m.quiesce(edge);
+  check(asked.size() == 4, "limit asked once per frame");
+  check(m.records(0) == 3, "three records, one frame dropped");
+  check(m.apb_expect(0x18C).value == 2, "limit drop and encoder overrun both count as OVERRUN");
+  check(m.apb_expect(0x190).value == (3u | (1u << 16)), "the overrun frame is an aborted record");
+  check(m.apb_expect(0x194).value == (4u | (4u << 16)), "four tiles scored and inserted");
+  check(m.apb_expect(0x188).value == 0 && m.apb_expect(0x180).value == 0, "no frame error counted");
+  check((m.irq_err_status() >> 1) & 1, "overrun cause");
+  const auto& s = m.summaries(0);
+  check(s[0].rec.tiles == 2 && !s[0].rec.aborted, "frame 0 complete");
+  check(s[1].rec.tiles == 0 && s[1].rec.aborted && s[1].rec.overrun && s[1].frame_no == 1,
+        "frame 2 is record 1, aborted with no tiles");
+  check(s[2].rec.tiles == 2 && !s[2].rec.aborted && s[2].frame_no == 2, "frame 3 is record 2");
+  check(build_packet(s[1], 0x100, 0, 1, 0, 0)[10] == 0x11, "aborted and overrun flags");
+  bool skipped = true;
+  for (const auto& t : m.trace(0)) skipped = skipped && t.frame_no != 3;
+  check(skipped && m.trace(0).size() == 4, "no tiles from the dropped or overrun frames");
+  check_no_errors(m, "frames in flight");
+}
+
+void test_clear_refusals() {
+  // Channel 0 enabled on blocks 8 to 11, host words spread over the memory
+  Model m(Build{4, 4096});
+  m.set_init_done(true);
+  uint64_t edge = 10;
+  m.apb_write(edge++, 0x10C, 0x208, false);
+  m.apb_write(edge++, 0x100, 3, false);
+  const int words[] = {0, 5000, 8192 + 9, 12287, 13000, 20480 + 3, 31744 + 7, 32767};
+  for (int w : words) m.axi_write(edge++, static_cast<uint32_t>(w) * 8, 0, 3, 1, {0xC0DE0000ull + w}, {0xFF});
+  auto kept = [&m](int word) {
+    uint64_t data = 0;
+    uint8_t check_bits = 0;
+    m.memory().stored(word, &data, &check_bits);
+    return data == 0xC0DE0000ull + word;
+  };
+  auto all_kept = [&]() {
+    bool ok = true;
+    for (int w : words) ok = ok && kept(w);
+    return ok;
+  };
+  auto config_cause = [&m]() { return ((m.irq_err_status() >> 6) & 1) != 0; };
+  auto clear_config = [&]() { m.apb_write(edge++, 0x020, 1u << 6, false); };
+  auto status = [&m](int ch) { return m.apb_expect(0x104 + 0x100 * ch).value; };
+
+  // Channel 1 CLEAR refused for each partition, and nothing started. Blocks
+  // 8 to 15 and 0 to 15 overlap channel 0, base 20 with size 3 is
+  // misaligned, base 31 with size 1 is misaligned and runs past the memory.
+  // An aligned partition always ends inside 32 blocks, so past the memory
+  // alone needs the small build below.
+  const uint32_t refused_partitions[] = {0x308, 0x400, 0x500, 0x20A, 0x314, 0x11F, 0x208};
+  for (uint32_t part : refused_partitions) {
+    clear_config();
+    m.apb_write(edge++, 0x20C, part, false);
+    check(m.ctrl_refused(1, 0x10) == Tri::Yes && m.ctrl_refused(1, 0x02) == Tri::No, "CLEAR alone is refused");
+    m.apb_write(edge++, 0x200, 0x10, true);
+    check(config_cause(), "CLEAR of channel 1 on partition " + std::to_string(part) + " sets the config cause");
+    check((status(1) & 0x22) == 0 && m.apb_expect(0x200).value == 0, "refused CLEAR starts nothing");
+    check(all_kept(), "refused CLEAR leaves the memory");
+  }
+  check_no_errors(m, "clear refusals");
+
+  // together with ENABLE, on a partition that would take either alone
+  m.apb_write(edge++, 0x20C, 0x300, false);
+  clear_config();
+  m.apb_write(edge++, 0x200, 0x11, true);
+  check(config_cause() && all_kept() && !m.channel_enabled(1), "CLEAR with ENABLE refused");
+
+  // a design that accepts the refused CLEAR is an error, and the clear is
+  // not applied
+  {
+    Model wrong(Build{4, 4096});
+    wrong.set_init_done(true);
+    wrong.apb_write(10, 0x10C, 0x208, false);
+    wrong.apb_write(12, 0x100, 1, false);
+    wrong.apb_write(14, 0x20C, 0x400, false);
+    wrong.apb_write(16, 0x200, 0x10, false);
+    check(!wrong.errors().empty(), "CLEAR over an enabled channel accepted is reported");
+  }
+
+  // accepted next to channel 0: blocks 0 to 7 cleared, channel 0 kept
+  clear_config();
+  check(m.ctrl_refused(1, 0x10) == Tri::No, "CLEAR of blocks 0 to 7 predicted");
+  m.apb_write(edge++, 0x200, 0x10, false);
+  check(!config_cause(), "CLEAR of blocks 0 to 7 accepted");
+  check(!kept(0) && !kept(5000) && kept(8192 + 9) && kept(12287) && kept(13000) && kept(32767),
+        "blocks 0 to 7 cleared, the rest kept");
+  check((status(1) & 0x22) == 0x22, "channel 1 busy and clearing");
+
+  // while channel 1 clears: channel 2 refused on its range, accepted above
+  // channel 0, and a second CLEAR of channel 1 refused as busy
+  m.apb_write(edge++, 0x30C, 0x200, false);
+  m.apb_write(edge++, 0x300, 0x10, true);
+  m.apb_write(edge++, 0x200, 0x10, true);
+  check(kept(12287) && kept(13000), "refused CLEARs during a clear keep the memory");
+  m.apb_write(edge++, 0x30C, 0x20C, false);
+  m.apb_write(edge++, 0x300, 0x10, false);
+  check(kept(12287) && !kept(13000) && kept(20480 + 3), "blocks 12 to 15 cleared");
+
+  // once channel 1 is idle, channel 3 can clear its range, but not blocks 0
+  // to 15, which still meet enabled channel 0
+  edge += 8192;
+  m.sync(edge);
+  m.channel_idle(1);
+  m.channel_idle(2);
+  m.axi_write(edge++, 100 * 8, 0, 3, 1, {0xC0DE0000ull + 100}, {0xFF});
+  m.apb_write(edge++, 0x40C, 0x400, false);
+  m.apb_write(edge++, 0x400, 0x10, true);
+  check(kept(100), "refused CLEAR of blocks 0 to 15");
+  m.apb_write(edge++, 0x40C, 0x300, false);
+  m.apb_write(edge++, 0x400, 0x10, false);
+  m.apb_write(edge++, 0x40C, 0x318, true);  // locked while it clears
+  check(!kept(100) && kept(20480 + 3) && kept(31744 + 7) && kept(8192 + 9), "blocks 0 to 7 cleared by channel 3");
+  check_no_errors(m, "clear refusals");
+
+  // channel 1 just disabled may still be busy, so an overlapping CLEAR may
+  // go either way, and the model follows the design
+  for (bool seen : {false, true}) {
+    Model either(Build{4, 4096});
+    either.set_init_done(true);
+    either.apb_write(10, 0x100, 1, false);
+    either.apb_write(12, 0x100, 0, false);
+    either.apb_write(14, 0x20C, 0x300, false);
+    check(either.ctrl_refused(1, 0x10) == Tri::Either, "CLEAR next to a channel that may be busy");
+    either.apb_write(16, 0x200, 0x10, seen);
+    check_no_errors(either, std::string("CLEAR next to a disabled channel, ") + (seen ? "refused" : "accepted"));
+  }
+
+  // small build: eight blocks, so an aligned partition can run past them
+  Model small(Build{1, 1024});
+  small.set_init_done(true);
+  edge = 10;
+  for (int w : {0, 4096, 8191}) small.axi_write(edge++, static_cast<uint32_t>(w) * 8, 0, 3, 1, {0xC0DE0000ull + w}, {0xFF});
+  auto small_kept = [&small](int word) {
+    uint64_t data = 0;
+    uint8_t check_bits = 0;
+    small.memory().stored(word, &data, &check_bits);
+    return data == 0xC0DE0000ull + word;
+  };
+  const uint32_t small_refused[] = {0x008, 0x01F, 0x20C, 0x108, 0x206, 0x301};
+  for (uint32_t part : small_refused) {
+    small.apb_write(edge++, 0x10C, part, false);
+    small.apb_write(edge++, 0x100, 0x10, true);
+  }
+  small.apb_write(edge++, 0x10C, 0x400, true);  // size code 4 is out of range here
+  check(small_kept(0) && small_kept(4096) && small_kept(8191), "small build: refused CLEARs keep the memory");
+  small.apb_write(edge++, 0x10C, 0x204, false);
+  small.apb_write(edge++, 0x100, 0x10, false);
+  check(small_kept(0) && !small_kept(4096) && !small_kept(8191), "small build: blocks 4 to 7 cleared");
+  check_no_errors(small, "small build clear refusals");
+}
+
 void dump_vectors() {
   std::mt19937 rng(11);
   for (int n = 0; n < 300; ++n) {
@@ -446,6 +662,9 @@ int main(int argc, char** argv) {
   test_aging();
   test_aging_abort();
   test_registers();
+  test_slot_table();
+  test_frames_in_flight();
+  test_clear_refusals();
   if (failures) {
     std::printf("FAIL model_selftest: %d checks failed\n", failures);
     return 1;
