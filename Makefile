@@ -261,7 +261,7 @@ FORMAL_DIR := $(BUILD_DIR)/formal
 # Proofs that fail today, each listed in the known issues with its reason.
 # They stay out of make formal and run by name, for example
 # make build/formal/NAME.result
-FORMAL_HELD_OUT := mlg_top_contain_clear
+FORMAL_HELD_OUT :=
 FORMAL_PROOFS := $(filter-out $(FORMAL_HELD_OUT),$(basename $(notdir $(sort $(wildcard dv/formal/*.sby)))))
 FORMAL_TIMEOUT ?= 900
 
