@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before any RTL was written, by reviewers who saw only the requirements and the plan. They worked concrete cases through it and reported the faults they could show. A second review of the plan followed (cases S1 to S5), and a third reviewed the later changes to it: the limit of frames in flight, aging across disable and enable, and the test wrapper as specified (cases V1 to V7). Every finding of the first two reviews was accepted and the specification carries the fix. For the third, the fix column says what was done or why nothing was. The last column names the test or run that covers the case, or says that it is still planned. Planned tests are also listed in the known issues.
+The architecture was reviewed before any RTL was written, by reviewers who saw only the requirements and the plan. They worked concrete cases through it and reported the faults they could show. A second review of the plan followed (cases S1 to S5), and a third reviewed the later changes to it: the limit of frames in flight, aging across disable and enable, and the test wrapper as specified (cases V1 to V7). A fourth reviewed the rules of the slot table register and the fixes of V6 and V7 (cases W1 to W8). Every finding of the first two reviews was accepted and the specification carries the fix. For the third and fourth, the fix column says what was done or why nothing was. The last column names the test or run that covers the case, or says that it is still planned. Planned tests are also listed in the known issues.
 
 .. list-table::
    :header-rows: 1
@@ -21,12 +21,12 @@ The architecture was reviewed before any RTL was written, by reviewers who saw o
      - A RMW granted two cycles after a host write to the same word reads the old value and writes it back, losing the host write. A scrub write-back can likewise undo a clear.
      - Serious
      - Every granted write stays in the bank's interlock table until it lands.
-     - Bank ordering model (``make model``), memory unit test replaying its cases, ``axi_insert_race`` top-level test (both orders seen), ``mlg_memory_order`` proof.
+     - Bank ordering model (``make model``), memory unit test replaying its cases, ``axi_insert_race`` top-level test (both orders seen), ``mlg_memory_order`` proof, ``mlg_presence_memory`` proof (insert RMWs, lookups, scrub RMWs and host writes of one word through the arbiter and bank under learning control).
    * - R3
      - A disabled channel's clear engine or queued requests land in the range that is then given to another channel.
      - Serious
      - Disable drops ungranted requests and drains granted ones. The channel stays busy and locked until its accesses and any running clear have landed.
-     - Register lock tests in the host unit test. ``mlg_learn_contain`` and ``mlg_clear_contain`` formal proofs, which include disabling at any time and a partition that moves. ``handover`` top-level test (disable during the clear after a swap, range handed over, re-enable refused until the clear lands, whole SRAM compared with the model).
+     - Register lock tests in the host unit test. ``mlg_learn_contain`` and ``mlg_clear_contain`` formal proofs, which include disabling at any time and a partition that moves. ``handover`` top-level test (disable during the clear after a swap, range handed over, re-enable refused until the clear lands, whole SRAM compared with the model). ``mlg_top_contain`` proof on ``mlg_top`` (any disable, enable or partition move through APB or the boundary register), which found that CTRL.CLEAR on a partition past the memory or over another working channel's was accepted. Such a clear is now refused (``tb_host``, ``clear_refused``).
    * - R4
      - With swaps every frame on short frames, a swap is taken while the previous clear still runs, and a half full of stale bits becomes active.
      - Serious
@@ -61,12 +61,12 @@ The architecture was reviewed before any RTL was written, by reviewers who saw o
      - The latency budget counted 6 cycles for the interlock, but a refused lookup waits for the channel's next slot.
      - Minor
      - Budget 12 + 12 cycles, and slot tables must keep a channel's slots at most six apart. Registering the grant later added one cycle, giving 13 + 12.
-     - Memory unit test measures worst waits against the stated bound. ``throughput``, ``isolation`` and ``isolation_rate`` top-level tests check the latency register. ``mlg_arbiter_service`` proves 13 and 25 cycles for the reset table. The proof for any table fails when one owner has adjacent slots, so the specification now asks for slots at least three apart.
+     - Memory unit test measures worst waits against the stated bound. ``throughput``, ``isolation`` and ``isolation_rate`` top-level tests check the latency register. ``mlg_arbiter_service`` proves 13 and 25 cycles for the reset table, and ``mlg_memory_service_channels`` the bound for any table whose owners' slots are at least three apart. The slot table register refuses every table that breaks the spread or the spacing (``tb_host`` directed and random cases, ``slot_table``).
    * - R11
      - Spare write halves were open to host writes, so the host could exceed its share.
      - Minor
      - The host uses only its own slots. Spare write halves go to clears.
-     - Memory unit test (host grants only in host slots).
+     - Memory unit test (host grants only in host slots). ``slot_table`` (upload held to the share of one or two host slots, a table with three host slots refused). ``mlg_memory_service_host`` proves the host's own bound.
    * - R12
      - Two-port column-sum memories cost about 1.24 mm².
      - Minor
@@ -76,7 +76,7 @@ The architecture was reviewed before any RTL was written, by reviewers who saw o
      - Entering or leaving W_SAFE in the middle of an APB access breaks the access or repeats a write.
      - Minor
      - APB forcing starts after an access completes.
-     - ``tb_wrapper`` (APB with random wait states across W_SAFE entries and exits and both resets, each write counted once), ``wrapper_safe``, ``wrapper_safe_apb``.
+     - ``tb_wrapper`` (APB with random wait states across W_SAFE entries and exits and both resets, each write counted once), ``wrapper_safe``, ``wrapper_safe_apb``, ``apb_reset_hold`` (a write held through a core reset, in and out of W_SAFE).
    * - R14
      - In WS_INTEST_RING a free-running ``clk`` samples each update many times.
      - Minor
@@ -121,7 +121,7 @@ The architecture was reviewed before any RTL was written, by reviewers who saw o
      - The count of frames in flight restarts at disable, but nothing said that the queues empty, so a stale decision could pair with a later frame. A watchdog that discarded frames in flight would leave the count stuck at four.
      - Serious
      - The specification now states what the RTL does: a disable empties the marker and decision queues, records reaching telemetry while disabled are dropped, and the watchdog only aborts the frame in ingest, so frames in flight still send their summaries.
-     - Ingest unit test (limit and restart), ``disable_reenable`` and ``isolation_differential`` top-level tests. The limit itself is not reached by any top-level test.
+     - Ingest unit test (limit and restart), ``disable_reenable`` and ``isolation_differential`` top-level tests. A legal slot table keeps the limit out of reach at the top level, and ``frames_in_flight`` runs the leanest legal table under full contention without a drop.
    * - V4
      - A SWAP request sampled by a frame aborted before its first tile row, or dropped at the limit, is discarded without a trace.
      - Minor
@@ -135,10 +135,50 @@ The architecture was reviewed before any RTL was written, by reviewers who saw o
    * - V6
      - For the first two ``clk`` pulses after W_SAFE or a core reset, the W_SAFE forcing still acts on the core's inputs in WS_INTEST_RING.
      - Minor
-     - None yet. The specification states the exception. Listed in the known issues.
-     - ``wrapper_intest``.
+     - The test selects of the WIR are flip-flops loaded at the update, and they turn the W_SAFE forcing and the APB hold off in WS_EXTEST, WS_INTEST_RING and W_CLAMP. The exception is gone from the specification.
+     - ``tb_wrapper`` (WS_INTEST_RING with ``clk`` stopped right after W_SAFE and around a core reset, failing on the earlier RTL), the checker's ``a_no_force_in_test``, ``wrapper_intest``.
    * - V7
      - The core's reset synchronizer and the W_SAFE synchronizer resolve a release of ``rst_n`` on their own, so the APB replay can come one edge before the core leaves reset when ``rst_n`` rises close to a ``clk`` edge.
      - Minor
-     - None yet. Listed in the known issues with the fix of ending the hold from the core's synchronized reset.
-     - Not tested, because the harness never releases ``rst_n`` close to a ``clk`` edge.
+     - The reset synchronizer moved from ``mlg_core`` to ``mlg_top``. The core and the wrapper's W_SAFE logic take its output, so the forcing and the APB hold never end before the core leaves reset. They can still end one edge after it (W5).
+     - ``tb_wrapper`` (twelve releases of ``rst_n`` with an APB access waiting, in and out of W_SAFE, with either synchronizer forced one edge late, failing on the earlier RTL), the checker's ``a_force_in_reset`` and ``a_apb_setup_after_reset``, ``wrapper_resets``.
+   * - W1
+     - A request that waits across a change between two legal tables can see a longer gap than either table has: the reset table followed by itself rotated by nine slots makes channel 0 wait 19 cycles, or 31 after a refusal.
+     - Minor
+     - The specification now takes G over the last wheel of the old table followed by the first wheel of the new one. The service proofs hold the table fixed.
+     - Reviewer's memory testbench. No project test changes the table under a waiting request on purpose.
+   * - W2
+     - The first rule set accepted tables with a channel gap over six or with five host slots, under which the hold-off, the 64-cycle latency, the frames-in-flight bound and the host share no longer hold.
+     - Minor
+     - A legal table now also gives every channel a slot in any six consecutive slots and the host one or two slots.
+     - ``tb_host`` (each rule broken alone, 2,000 random tables), ``slot_table``, ``frames_in_flight``.
+   * - W3
+     - "Table in use" was loose: reads right after a commit, a write in the last two cycles of a wheel, and the low half in use, which cannot be read.
+     - Minor
+     - The specification defines the current table, when the memory samples it, that unowned slots have no rule, and where its low half comes from.
+     - ``tb_host`` (read-back), ``slot_table`` (read-back after every write).
+   * - W4
+     - The per-wheel copy of the slot table in the memory is a plain register, so an upset changes slot owners for up to one wheel without any count.
+     - Minor
+     - None. It changes only which requester a slot serves, for at most 32 cycles, never the order of accesses to a word. Listed in the known issues.
+     - None.
+   * - W5
+     - When the W_SAFE synchronizer resolves a close release of ``rst_n`` one edge after the core's, an APB access that begins in the core's first cycle out of reset takes three cycles.
+     - Minor
+     - The specification allows it for that case.
+     - ``tb_wrapper`` (releases with the W_SAFE synchronizer forced one edge late).
+   * - W6
+     - In a test instruction after a core reset, the ring can present an access phase with no setup phase, and nothing said what the core does.
+     - Minor
+     - The specification requires the controller to keep to the APB protocol there and leaves an access phase without a setup phase unspecified.
+     - None needed.
+   * - W7
+     - With the reset synchronizer in ``mlg_top``, ``mlg_core`` used alone has no synchronized release.
+     - Minor
+     - The specification and the constraints say where the synchronizer sits and that ``mlg_core`` expects a synchronous release.
+     - None.
+   * - W8
+     - ``wrstn`` in a test instruction entered from W_SAFE less than two ``clk`` edges earlier brings the forcing back until the synchronizer follows, while the text said the ports return at once.
+     - Minor
+     - The specification states this case.
+     - None.

@@ -14,7 +14,7 @@ Layout and sign-off
    * - Layout
      - ``mlg_top`` is laid out whole in both builds and meets the layout criteria of ``make pnr``. Not run: DRC with the IHP KLayout deck, LVS, and a check that every SRAM supply pin reaches the power grid. The equivalence proof of the routed netlist treats registers as free and does not check the crossings between ``wrck`` and ``clk``, so it says nothing about the TMR copies or the synchronizers.
    * - Timing margin
-     - The default build meets 96 MHz at the slow corner with +0.17 ns of setup slack after layout. Fast-corner hold slack ends at +0.08 ns, below the 0.2 ns margin that hold repair aims at, with about 32,000 delay cells added.
+     - The default build meets 96 MHz at the slow corner with +0.15 ns of setup slack after layout. Fast-corner hold slack ends at +0.03 ns, below the 0.2 ns margin that hold repair aims at.
    * - Release
      - Not made. The proofs listed as not complete below stand between the block and a release.
 
@@ -26,14 +26,12 @@ Checks not run or not complete
 
    * - Check
      - Status
-   * - Service bound for any slot table
-     - A table that gives one owner two adjacent slots breaks the bound, because one interlock entry refuses the owner at both. The specification asks for slots at least three apart, and with that condition the channel bound is proved for any table (``mlg_memory_service_channels``), but that job has no cover task yet. The slot table register does not refuse a table that breaks the condition.
-   * - Scrubber and host service bounds
-     - Not proved. In the held-out job ``mlg_memory_service`` the base case passes to depth 20 for any spaced table, but the induction step fails from unreachable states, because the helper invariants for a host write refused twice are too weak, and PDR did not finish. The scrubber proof with the reset table was not attempted. Only the simulation forms run, in the memory unit test. The channel bound's simulation form in the memory checker has no spacing condition, which the reset table meets.
+   * - Service bounds
+     - Proved at bank 0 with the small bank depth and four channels, for any slot table whose owners' slots are at least three apart, which every legal table meets. The table is held constant in the proofs, so a wait across a change of the table (review case W1) is not proved. The scrubber's 4G + 1 bound after a refusal is proved but not reached by the cover run, and the host proof assumes that the scrubber reads the host's word at most once from six cycles before the wait.
    * - Presence with the real memory
-     - Proved in two parts (the memory keeps grant order with every requester, and learning control keeps every live signature against such a memory), for one channel and bank 0, without upsets. No single proof has the arbiter and bank in place under learning control.
+     - Proved in one job for one channel in one band of the small build (``mlg_presence_memory``), with a second channel, the scrubber and the host as free requesters of bank 0, a slot table that may change every cycle, no upsets, one reset, the watched word starting cleared and the SRAM arrays of banks 1 to 7 removed. Every band, upsets and uncorrectable words are proved only in two parts (``mlg_memory_order`` and ``mlg_learn_presence``). The second channel is free requests outside the partition, not a second learning control. The cover run reaches no host grant.
    * - Containment with the wrapper in place
-     - Not proved. The containment proofs run on learning control and the clear engines, not on ``mlg_top``.
+     - Proved on ``mlg_top`` for two channels at the small bank depth (``mlg_top_contain``), with the units that the property does not depend on cut free and APB at the core assumed to keep to its protocol. The default build is not proved.
    * - Fault-free TMR in the proofs
      - Every proof assumes that the TMR registers hold their value.
    * - Coverage figures
@@ -41,11 +39,15 @@ Checks not run or not complete
    * - Netlist simulation
      - ``make netlist-sim`` runs one test on the synthesized ``mlg_top`` without timing, with the wrapper in WS_BYPASS. No wrapper instruction, W_SAFE or reset under traffic runs on the netlist.
    * - Frames-in-flight limit at the top level
-     - Ingest drops a frame when four frames of its channel are in flight, which needs a slot table that starves the channel. Only the ingest unit test reaches the limit, and the reference model does not implement it.
+     - A legal slot table keeps the limit out of reach, so only the ingest unit test reaches it. ``frames_in_flight`` runs the leanest legal table under full contention and sees no drop. The reference model follows a drop only when a test names the frame, which only its self-test does.
+   * - Slot table changes
+     - Not tested: the wheel at which a new table takes effect, and a request waiting across the change.
+   * - CTRL.CLEAR refusals
+     - ``clear_refused`` runs on one seed. A channel made busy by the clear after a swap, and the cycles right after a disable, in which an overlap refusal may go either way, are checked only in the host unit test and the model's self-test. In the default build every aligned partition ends inside the memory, so an aligned partition past the memory is tested only at the small depth.
+   * - Host unit test builds
+     - ``tb_host`` runs in ``make test`` with four channels only. One-, two- and three-channel runs were made by hand.
    * - Telemetry hold-off at the largest frame
      - ``telemetry_holdoff`` runs at the smallest frame and at 1024 x 16, not at 1024 x 1024, which would take a million cycles per frame.
-   * - APB access open when the core is reset under W_SAFE
-     - Not tested, because the harness abandons an APB access at a core reset.
 
 Weaknesses found by review and tests
 ------------------------------------
@@ -57,15 +59,15 @@ Weaknesses found by review and tests
      - Detail
    * - Scrubber and host wait behind channel accesses
      - When a channel accesses the same word just before them, the scrubber and the host wait for it and for the channel's hold. The memory testbench has seen 46 and 87 cycles against their own-slot bounds of 21 and 41. The specification states this.
-   * - Hold-off assumes the default slot supply
-     - The hold-off after a swap is computed from the guaranteed clear rate of the reset slot table. A table that gives a channel fewer slots can make its first tile after the hold-off wait for the clear.
    * - SWAP discarded with a frame (review case V4)
      - A SWAP request sampled by a frame that is aborted before its first tile row, or dropped at the limit of frames in flight, is discarded without any count, as specified.
-   * - W_SAFE forcing in the test instructions (review case V6)
-     - For the first two ``clk`` pulses after W_SAFE or a core reset, the W_SAFE forcing still acts on the core's inputs in WS_INTEST_RING. The specification states this exception.
-   * - APB replay against the core's reset release (review case V7)
-     - The W_SAFE synchronizer and the core's reset synchronizer resolve a release of ``rst_n`` on their own. When ``rst_n`` rises close to a ``clk`` edge, the replayed setup phase can reach the core one edge before it leaves reset. Ending the hold from the core's synchronized reset would remove this.
+   * - APB after a close reset release (review case W5)
+     - When ``rst_n`` rises too close to a ``clk`` edge and the W_SAFE synchronizer resolves it one edge after the core's, an APB access that begins in the core's first cycle out of reset completes at edge 5 instead of edge 4. The specification allows it.
+   * - Slot table copy in the memory (review case W4)
+     - The memory's per-wheel copy of the slot table is a plain register. An upset changes which requester a slot serves for at most one wheel, without a count. It never changes the order of accesses to a word.
+   * - Wait across a slot table change (review case W1)
+     - A request that waits across a change of the table can wait longer than either table's bound, 19 and 31 cycles instead of 13 and 25 in the reviewer's case. The specification states the bound for this case.
    * - Test-mode selects
-     - The selects of WS_EXTEST, WS_INTEST_RING and W_CLAMP act straight from the WIR, so the controller must stop ``clk`` while it changes the WIR or the WBR in those instructions, and leaving them switches the ports at once. W_SAFE needs ``clk`` running and takes effect two or three ``clk`` edges after the WIR update.
+     - The selects of WS_EXTEST, WS_INTEST_RING and W_CLAMP act from flip-flops loaded at the WIR update, without a synchronizer, so the controller must stop ``clk`` while it changes the WIR or the WBR in those instructions, and leaving them switches the ports at once. W_SAFE needs ``clk`` running and takes effect two or three ``clk`` edges after the WIR update.
    * - Long top-level test
      - ``sequence_wrap_small`` runs 4.2 million cycles, about 150 s, to reach the wrap of the 14-bit sequence count.

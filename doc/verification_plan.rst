@@ -85,6 +85,15 @@ Each point names the test that must reach it.
    * - Host
      - Every register's reset value and access type, every refused write, TMR upset in each copy, watchdog
      - ``tb_host``
+   * - Host
+     - Slot table rules (each rule broken alone, close pairs across the halves and round the wrap, 2,000 random tables against the testbench's own rule check), read-back, a refused write keeping the current table, traffic and host upload under non-reset tables changed in mid-traffic
+     - ``tb_host``, ``slot_table``
+   * - Host
+     - Leanest legal slot table for one channel with every other owner busy, no frame dropped at the limit and no tile waiting for a clear
+     - ``frames_in_flight``
+   * - Host
+     - CTRL.CLEAR refused on partitions that are misaligned, run past the memory or overlap an enabled or clearing channel, and accepted beside them, while a channel learns, with its packets and every SRAM word equal to the model
+     - ``tb_host``, ``clear_refused``
    * - AXI
      - Every SLVERR case, bursts of 1 to 16 beats with random stalls, access held off before the initial clear
      - ``tb_host``, ``axi_window``, ``axi_stress``
@@ -106,6 +115,12 @@ Each point names the test that must reach it.
    * - Test wrapper
      - Wrapper reset and core reset alone in mid-traffic, short ``wrstn`` pulses, random start state of both domains
      - ``wrapper_resets``, ``wrapper_reset_pulse``, ``wrapper_random_start``
+   * - Test wrapper
+     - WS_INTEST_RING with ``clk`` stopped right after W_SAFE and around a core reset, and releases of ``rst_n`` that the two synchronizers resolve one edge apart with an APB access waiting
+     - ``tb_wrapper``
+   * - Test wrapper
+     - An APB write held through a core reset, in and out of W_SAFE, at four phases of ``clk`` against ``wrck``
+     - ``apb_reset_hold``
    * - TMR
      - Upset in one copy of learning control's aging register, outvoted and counted
      - ``learn_tmr_upset``
@@ -138,7 +153,7 @@ Stated targets
 Formal properties
 -----------------
 
-``make formal`` runs every SymbiYosys job in ``dv/formal/`` at the small bank depth, except the held-out jobs that the Makefile names, each of which is in the known issues. Every job but one has a cover task that shows its checks are reached, and a job passes only when all its tasks pass, so an undecided task fails it.
+``make formal`` runs every SymbiYosys job in ``dv/formal/`` at the small bank depth, except the held-out jobs that the Makefile names, each of which is in the known issues. Every job has a cover task that shows its checks are reached, and a job passes only when all its tasks pass, so an undecided task fails it.
 
 .. list-table::
    :header-rows: 1
@@ -152,20 +167,29 @@ Formal properties
    * - ``mlg_clear_contain``
      - No clear write leaves the partition in force, with partition changes under the host's lock
      - k-induction, k = 4
+   * - ``mlg_top_contain``
+     - No lookup, insert or clear write of any channel, at its grant or at the SRAM, leaves the channel's partition registers, on ``mlg_top`` with every pin free, the wrapper in any instruction and partitions moved through APB or the boundary register, two channels. The units that the property does not depend on are cut free, and APB at the core keeps to its protocol.
+     - k-induction, k = 3
    * - ``mlg_memory_order``
      - Every read of bank 0 returns the word as the accesses granted before it left it, with four channels and their clear engines, scrubber RMWs, host reads and writes and a slot table that changes every cycle
      - k-induction, k = 4
    * - ``mlg_learn_presence``
-     - No live inserted signature reads as absent unless flagged invalid, in any band, with host writes to any word of the bank, against a memory that obeys the rules ``mlg_memory_order`` proves
+     - No live inserted signature reads as absent unless flagged invalid, in any band, with host writes to any word of the bank and a second channel's lookups, inserts and clears outside the partition at the same bank, against a memory that obeys the rules ``mlg_memory_order`` proves
+     - k-induction, k = 8
+   * - ``mlg_presence_memory``
+     - No live inserted signature reads as absent, through ``mlg_memory`` with its arbiters and banks, for one channel in one band, with a second channel, the scrubber and the host at the same bank and a slot table that changes every cycle. The watched word starts cleared and there are no upsets.
      - k-induction, k = 8
    * - ``mlg_arbiter_service``
      - Every channel requester is granted within 13 cycles, and 25 after a refusal at its own slot, with the reset slot table
      - k-induction, k = 16
    * - ``mlg_memory_service_channels``
-     - Every channel requester of bank 0 is granted within 2G + 1 cycles, and 4G + 1 after a refusal at its own slot, with any slot table whose owners' slots are at least three apart. This job has no cover task yet.
+     - Every channel requester of bank 0 is granted within 2G + 1 cycles, and 4G + 1 after a refusal at its own slot, with any slot table whose owners' slots are at least three apart. The cover task reaches both with a table that gives channel 0 four slots.
      - k-induction, k = 20
-   * - ``mlg_memory_service`` (held out)
-     - Scrubber and host service bounds for any such table
-     - Undecided, see the known issues
+   * - ``mlg_memory_service_scrubber``
+     - Scrub RMWs and clears of bank 0 are granted within 2G + 1 cycles, and 4G + 1 after a refusal at an own slot whose decision saw them, a clear counted to the read cycle of its slot, for any such table, while no channel request is for the word
+     - k-induction, k = 6
+   * - ``mlg_memory_service_host``
+     - Host reads and writes of bank 0 are granted within the same bounds, also while the scrubber reads the word at most once
+     - k-induction, k = 6
 
-No false absence with the real memory therefore rests on two proofs: the memory keeps grant order with every requester in play, and learning control never loses a live signature against a memory that keeps it. The simulation forms of the properties are in ``dv/assert/`` and run in the memory, learning control and scrubber unit tests and in every top-level test.
+No false absence with the real memory is proved in one job for one band (``mlg_presence_memory``), and for every band in two parts: the memory keeps grant order with every requester in play, and learning control never loses a live signature against a memory that keeps it. Every legal slot table meets the spacing that the service jobs assume, because the legal rules are stricter. The simulation forms of the properties are in ``dv/assert/`` and run in the memory, learning control and scrubber unit tests and in every top-level test.
