@@ -14,9 +14,7 @@ Layout and sign-off
    * - Layout
      - ``mlg_top`` is laid out whole in both builds and meets the layout criteria of ``make pnr``. Not run: DRC with the IHP KLayout deck, LVS, and a check that every SRAM supply pin reaches the power grid. The equivalence proof of the routed netlist treats registers as free and does not check the crossings between ``wrck`` and ``clk``, so it says nothing about the TMR copies or the synchronizers.
    * - Timing margin
-     - The default build meets 96 MHz at the slow corner with +0.15 ns of setup slack after layout. Fast-corner hold slack ends at +0.03 ns, below the 0.2 ns margin that hold repair aims at.
-   * - Release
-     - Not made. The proofs listed as not complete below stand between the block and a release.
+     - The default build meets 96 MHz at the slow corner with +0.22 ns of setup slack after layout, and the synthesis estimate leaves only +0.004 ns. Fast-corner hold slack ends at +0.03 ns, below the 0.2 ns margin that hold repair aims at.
 
 Checks not run or not complete
 ------------------------------
