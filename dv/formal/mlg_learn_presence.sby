@@ -23,6 +23,7 @@ setundef -anyseq
 
 [files]
 mlg_learn_presence_fv.sv
+mlg_learn_channel.svh
 ../../rtl/include/mlg_params.vh
 ../../rtl/mlg_learn.v
 ../../rtl/mlg_learn_aging.v

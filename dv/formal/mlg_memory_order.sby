@@ -23,6 +23,8 @@ setundef -anyseq
 
 [files]
 mlg_memory_order_fv.sv
+mlg_bank0_ports.svh
+mlg_bank0_stages.svh
 ../../rtl/include/mlg_params.vh
 ../../rtl/mlg_memory.v
 ../../rtl/mlg_arbiter.v

@@ -109,19 +109,7 @@ module mlg_memory_order_fv #(
       else assume (fv_row == row_q);
   end
 
-  // Bank 0 ports
-  logic [NUM_CHANNELS-1:0] valid;
-  logic [NUM_CHANNELS-1:0] ready;
-  logic [NUM_CHANNELS-1:0] rmw;
-  logic [ROW_W-1:0] row[NUM_CHANNELS];
-  logic [23:0] pos[NUM_CHANNELS];
-  logic [1:0] kcode[NUM_CHANNELS];
-  logic [NUM_CHANNELS-1:0] rsp_valid;
-  logic [63:0] rsp_data[NUM_CHANNELS];
-  logic [NUM_CHANNELS-1:0] rsp_unc;
-  logic [NUM_CHANNELS-1:0] clr_valid;
-  logic [NUM_CHANNELS-1:0] clr_ready;
-  logic [ROW_W-1:0] clr_row[NUM_CHANNELS];
+  `include "mlg_bank0_ports.svh"
 
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_port
     localparam int PORT = c * NUM_BANKS;
@@ -138,25 +126,6 @@ module mlg_memory_order_fv #(
     assign clr_ready[c] = clr_req_ready[PORT];
     assign clr_row[c] = clr_req_row[PORT*ROW_W+:ROW_W];
   end
-
-  logic scr_valid;
-  logic scr_ready;
-  logic scr_clear;
-  logic [ROW_W-1:0] scr_row;
-  logic hst_valid;
-  logic hst_ready;
-  logic hst_write;
-  logic [ROW_W-1:0] hst_row;
-  logic [63:0] hst_wdata;
-  assign scr_valid = scr_req_valid[0];
-  assign scr_ready = scr_req_ready[0];
-  assign scr_clear = scr_req_clear[0];
-  assign scr_row   = scr_req_row[0+:ROW_W];
-  assign hst_valid = hst_req_valid[0];
-  assign hst_ready = hst_req_ready[0];
-  assign hst_write = hst_req_write[0];
-  assign hst_row   = hst_req_row[0+:ROW_W];
-  assign hst_wdata = hst_req_wdata[0+:64];
 
   // Requests are held with their fields until granted. Channels and clear
   // engines may withdraw one instead.
@@ -295,46 +264,6 @@ module mlg_memory_order_fv #(
     end
   end
 
-  // Reads in flight: requester, and the value they must return
-  logic [2:0] pipe_src[RSP_DELAY];
-  logic [ROW_W-1:0] pipe_row[RSP_DELAY];
-  logic pipe_rmw[RSP_DELAY];
-  logic [63:0] pipe_bits[RSP_DELAY];
-  logic pipe_valid[RSP_DELAY];
-  logic pipe_check[RSP_DELAY];
-  logic [63:0] pipe_value[RSP_DELAY];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int s = 0; s < RSP_DELAY; s++) begin
-        pipe_valid[s] <= 1'b0;
-        pipe_check[s] <= 1'b0;
-      end
-    end else begin
-      pipe_valid[0] <= read_grant;
-      pipe_check[0] <= read_mine && known;
-      for (int s = 1; s < RSP_DELAY; s++) begin
-        pipe_valid[s] <= pipe_valid[s-1];
-        pipe_check[s] <= pipe_check[s-1];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    pipe_src[0]   <= read_src;
-    pipe_row[0]   <= read_row;
-    pipe_rmw[0]   <= read_rmw;
-    pipe_bits[0]  <= read_bits;
-    pipe_value[0] <= value;
-    for (int s = 1; s < RSP_DELAY; s++) begin
-      pipe_src[s]   <= pipe_src[s-1];
-      pipe_row[s]   <= pipe_row[s-1];
-      pipe_rmw[s]   <= pipe_rmw[s-1];
-      pipe_bits[s]  <= pipe_bits[s-1];
-      pipe_value[s] <= pipe_value[s-1];
-    end
-  end
-
   // Writes of the word on their way to the SRAM. A write without read lands
   // at the end of the cycle after its grant, a RMW at the end of the sixth.
   // Each carries the value it leaves, and the last one landed is what the
@@ -376,121 +305,15 @@ module mlg_memory_order_fv #(
     else if (rmw_landing[RMW_LAND-1]) stored <= rmw_landing_value[RMW_LAND-1];
   end
 
-  // Responses due now
-  logic [2:0] due_src;
-  logic due;
-  logic due_check;
-  logic [63:0] due_value;
-  assign due = pipe_valid[RSP_DELAY-1];
-  assign due_src = pipe_src[RSP_DELAY-1];
-  assign due_check = pipe_check[RSP_DELAY-1];
-  assign due_value = pipe_value[RSP_DELAY-1];
+  // Checks start after reset
+  logic checks_on;
+  assign checks_on = rst_n && !fv_first;
 
-  always_comb begin
-    if (rst_n && !fv_first) begin
-      // One access per cycle at the bank
-      assert ((grants & (grants - 1'b1)) == '0);
+  // Reads whose data is checked
+  logic read_checked;
+  assign read_checked = read_mine && known;
 
-      // Every read is answered five cycles after its grant, to its requester,
-      // with the value at its grant
-      for (int c = 0; c < NUM_CHANNELS; c++) begin
-        assert (rsp_valid[c] == (due && due_src == 3'(c)));
-        if (due && due_src == 3'(c) && due_check) begin
-          assert (rsp_data[c] == due_value && !rsp_unc[c]);
-        end
-      end
-      assert (scr_rsp_valid[0] == (due && due_src == SRC_SCRUB));
-      if (due && due_src == SRC_SCRUB && due_check) assert (!scr_rsp_uncorrectable[0]);
-      if (due && due_src == SRC_HOST) begin
-        assert (hst_rsp_valid[0]);
-        if (due_check) assert (hst_rsp_data[0+:64] == due_value && !hst_rsp_uncorrectable[0]);
-      end
-    end
-  end
-
-  // Induction helpers: reads are granted in even cycles and writes in odd
-  // ones, the bank's stages and the arbiter's slot records hold the reads we
-  // saw granted
-  function automatic logic at_most_one(logic [7:0] bits);
-    return (bits & (bits - 8'd1)) == 8'd0;
-  endfunction
-
-  logic odd;
-  assign odd = u_memory.mem_cycle_r[0];
-
-  always_comb begin
-    if (rst_n && !fv_first) begin
-      if (odd) begin
-        assert (u_memory.g_bank[0].u_arbiter.arb_rd_ch_r == '0);
-        assert (!u_memory.g_bank[0].u_arbiter.arb_rd_scr_r);
-        assert (!u_memory.g_bank[0].u_arbiter.arb_rd_hst_r);
-        assert (!u_memory.g_bank[0].u_arbiter.arb_rd_writes_r);
-      end else begin
-        assert (u_memory.g_bank[0].u_arbiter.arb_wr_clr_r == '0);
-        assert (!u_memory.g_bank[0].u_arbiter.arb_wr_scr_r);
-        assert (!u_memory.g_bank[0].u_arbiter.arb_wr_hst_r);
-      end
-      assert (at_most_one(
-          {u_memory.mem_owner_ch_r, u_memory.mem_owner_scrub_r, u_memory.mem_owner_host_r}
-      ));
-      assert (at_most_one(
-          {
-            u_memory.g_bank[0].u_arbiter.arb_rd_ch_r,
-            u_memory.g_bank[0].u_arbiter.arb_rd_scr_r,
-            u_memory.g_bank[0].u_arbiter.arb_rd_hst_r
-          }
-      ));
-      assert (at_most_one(
-          {
-            u_memory.g_bank[0].u_arbiter.arb_wr_clr_r,
-            u_memory.g_bank[0].u_arbiter.arb_wr_scr_r,
-            u_memory.g_bank[0].u_arbiter.arb_wr_hst_r
-          }
-      ));
-      for (int r = 0; r < 2; r++) begin
-        assert (at_most_one(
-            {
-              u_memory.g_bank[0].u_arbiter.arb_rec_owner_ch_r[r*NUM_CHANNELS+:NUM_CHANNELS],
-              u_memory.g_bank[0].u_arbiter.arb_rec_owner_scrub_r[r]
-            }
-        ));
-      end
-      if (read_grant) assert (!odd);
-      if (write_grant) assert (odd);
-      for (int r = 0; r < 2; r++) begin
-        automatic int s = 2 * r + (odd ? 0 : 1);
-        assert (u_memory.g_bank[0].u_arbiter.arb_rec_write_r[r] == (pipe_valid[s] && pipe_rmw[s]));
-        if (pipe_valid[s] && pipe_rmw[s]) begin
-          assert (u_memory.g_bank[0].u_arbiter.arb_rec_row_r[r*ROW_W+:ROW_W] == pipe_row[s]);
-        end
-      end
-    end
-  end
-
-  logic stage_valid[RSP_DELAY];
-  logic [ROW_W-1:0] stage_row[RSP_DELAY];
-  logic [2:0] stage_src[RSP_DELAY];
-  logic [1:0] stage_op[RSP_DELAY];
-  assign stage_valid[0] = u_memory.g_bank[0].u_bank.bnk_valid_s1;
-  assign stage_valid[1] = u_memory.g_bank[0].u_bank.bnk_valid_s2;
-  assign stage_valid[2] = u_memory.g_bank[0].u_bank.bnk_valid_s3;
-  assign stage_valid[3] = u_memory.g_bank[0].u_bank.bnk_valid_s4;
-  assign stage_valid[4] = u_memory.g_bank[0].u_bank.bnk_valid_s5;
-  assign stage_row[0] = u_memory.g_bank[0].u_bank.bnk_row_s1;
-  assign stage_row[1] = u_memory.g_bank[0].u_bank.bnk_row_s2;
-  assign stage_row[2] = u_memory.g_bank[0].u_bank.bnk_row_s3;
-  assign stage_row[3] = u_memory.g_bank[0].u_bank.bnk_row_s4;
-  assign stage_row[4] = u_memory.g_bank[0].u_bank.bnk_row_s5;
-  assign stage_src[0] = u_memory.g_bank[0].u_bank.bnk_src_s1;
-  assign stage_src[1] = u_memory.g_bank[0].u_bank.bnk_src_s2;
-  assign stage_src[2] = u_memory.g_bank[0].u_bank.bnk_src_s3;
-  assign stage_src[3] = u_memory.g_bank[0].u_bank.bnk_src_s4;
-  assign stage_src[4] = u_memory.g_bank[0].u_bank.bnk_src_s5;
-  assign stage_op[0] = u_memory.g_bank[0].u_bank.bnk_op_s1;
-  assign stage_op[1] = u_memory.g_bank[0].u_bank.bnk_op_s2;
-  assign stage_op[2] = u_memory.g_bank[0].u_bank.bnk_op_s3;
-  assign stage_op[3] = u_memory.g_bank[0].u_bank.bnk_op_s4;
-  assign stage_op[4] = u_memory.g_bank[0].u_bank.bnk_op_s5;
+  `include "mlg_bank0_stages.svh"
 
   always_comb begin
     if (rst_n && !fv_first) begin
@@ -541,48 +364,6 @@ module mlg_memory_order_fv #(
       assert (u_memory.g_bank[0].u_bank.u_check_ram.mem[fv_row] == value_check);
     end
   end
-
-  // Induction helpers: data of the watched word in the bank's stages
-  logic [63:0] landing_value;
-  logic [ 7:0] landing_check;
-  logic [ 7:0] read_check_s2;
-  logic [ 7:0] read_check_s3;
-  assign landing_value = write_landing ? write_landing_value : rmw_landing_value[RMW_LAND-1];
-
-  mlg_secded_enc #(
-      .NUM_CHANNELS(NUM_CHANNELS),
-      .BANK_DEPTH  (BANK_DEPTH)
-  ) u_landing_check (
-      .enc_data (landing_value),
-      .enc_check(landing_check)
-  );
-
-  mlg_secded_enc #(
-      .NUM_CHANNELS(NUM_CHANNELS),
-      .BANK_DEPTH  (BANK_DEPTH)
-  ) u_read_check_s2 (
-      .enc_data (pipe_value[1]),
-      .enc_check(read_check_s2)
-  );
-
-  mlg_secded_enc #(
-      .NUM_CHANNELS(NUM_CHANNELS),
-      .BANK_DEPTH  (BANK_DEPTH)
-  ) u_read_check_s3 (
-      .enc_data (pipe_value[2]),
-      .enc_check(read_check_s3)
-  );
-
-  logic [23:0] stage_pos  [RSP_DELAY-1];
-  logic [ 1:0] stage_kcode[RSP_DELAY-1];
-  assign stage_pos[0]   = u_memory.g_bank[0].u_bank.bnk_pos_s1;
-  assign stage_pos[1]   = u_memory.g_bank[0].u_bank.bnk_pos_s2;
-  assign stage_pos[2]   = u_memory.g_bank[0].u_bank.bnk_pos_s3;
-  assign stage_pos[3]   = u_memory.g_bank[0].u_bank.bnk_pos_s4;
-  assign stage_kcode[0] = u_memory.g_bank[0].u_bank.bnk_kcode_s1;
-  assign stage_kcode[1] = u_memory.g_bank[0].u_bank.bnk_kcode_s2;
-  assign stage_kcode[2] = u_memory.g_bank[0].u_bank.bnk_kcode_s3;
-  assign stage_kcode[3] = u_memory.g_bank[0].u_bank.bnk_kcode_s4;
 
   always_comb begin
     if (rst_n && !fv_first) begin

@@ -31,6 +31,9 @@ setundef -undriven -anyseq
 
 [files]
 mlg_presence_memory_fv.sv
+mlg_learn_channel.svh
+mlg_bank0_ports.svh
+mlg_bank0_stages.svh
 ../../rtl/include/mlg_params.vh
 ../../rtl/mlg_learn.v
 ../../rtl/mlg_learn_aging.v

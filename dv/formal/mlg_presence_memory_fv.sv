@@ -77,110 +77,7 @@ module mlg_presence_memory_fv #(
   localparam logic [2:0] SRC_SCRUB = 3'd4;
   localparam logic [2:0] SRC_HOST = 3'd5;
 
-  // Learning control and clear engine of channel 0
-  logic                       hsh_out_ready;
-  logic [      NUM_BANKS-1:0] lrn_req_valid;
-  logic [      NUM_BANKS-1:0] lrn_req_ready;
-  logic [      NUM_BANKS-1:0] lrn_req_rmw;
-  logic [NUM_BANKS*ROW_W-1:0] lrn_req_row;
-  logic [              191:0] lrn_req_pos;
-  logic [               15:0] lrn_req_kcode;
-  logic [      NUM_BANKS-1:0] mem_rsp_valid;
-  logic [              511:0] mem_rsp_data;
-  logic [      NUM_BANKS-1:0] mem_rsp_corrected;
-  logic [      NUM_BANKS-1:0] mem_rsp_uncorrectable;
-  logic [   NUM_CHANNELS-1:0] mem_ch_busy;
-  logic                       lrn_clear_start;
-  logic                       lrn_clear_half;
-  logic                       scb_clear_busy;
-  logic                       lrn_active_half;
-  logic                       lrn_shadow_on;
-  logic                       lrn_busy;
-  logic                       lrn_insert;
-  logic [      NUM_BANKS-1:0] clr_req_valid;
-  logic [      NUM_BANKS-1:0] clr_req_ready;
-  logic [NUM_BANKS*ROW_W-1:0] clr_req_row;
-
-  mlg_learn #(
-      .NUM_CHANNELS(NUM_CHANNELS),
-      .BANK_DEPTH  (BANK_DEPTH)
-  ) u_learn (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .cfg_enable           (cfg_enable),
-      .cfg_bands            (cfg_bands),
-      .cfg_kcode            (cfg_kcode),
-      .cfg_part_base        (cfg_part_base),
-      .cfg_part_size        (cfg_part_size),
-      .cfg_width_tiles      (cfg_width_tiles),
-      .cfg_height_tiles     (cfg_height_tiles),
-      .hsh_out_valid        (hsh_out_valid),
-      .hsh_out_ready        (hsh_out_ready),
-      .hsh_out_kind         (hsh_out_kind),
-      .hsh_out_idx          (hsh_out_idx),
-      .hsh_out_pos          (hsh_out_pos),
-      .hsh_out_bright       (4'd0),
-      .hsh_out_satcnt       (hsh_out_satcnt),
-      .hsh_out_col          (6'd0),
-      .hsh_out_row          (6'd0),
-      .hsh_out_cfg          (hsh_out_cfg),
-      .hsh_out_flags        (3'd0),
-      .hsh_out_stamp        (16'd0),
-      .lrn_req_valid        (lrn_req_valid),
-      .lrn_req_ready        (lrn_req_ready),
-      .lrn_req_rmw          (lrn_req_rmw),
-      .lrn_req_row          (lrn_req_row),
-      .lrn_req_pos          (lrn_req_pos),
-      .lrn_req_kcode        (lrn_req_kcode),
-      .mem_rsp_valid        (mem_rsp_valid),
-      .mem_rsp_data         (mem_rsp_data),
-      .mem_rsp_corrected    (mem_rsp_corrected),
-      .mem_rsp_uncorrectable(mem_rsp_uncorrectable),
-      .mem_ch_busy          (mem_ch_busy[0]),
-      .lrn_clear_start      (lrn_clear_start),
-      .lrn_clear_half       (lrn_clear_half),
-      .scb_clear_busy       (scb_clear_busy),
-      .lrn_out_valid        (),
-      .lrn_out_ready        (lrn_out_ready),
-      .lrn_out_kind         (),
-      .lrn_out_score        (),
-      .lrn_out_invalid      (),
-      .lrn_out_bright       (),
-      .lrn_out_col          (),
-      .lrn_out_row          (),
-      .lrn_out_cfg          (),
-      .lrn_out_flags        (),
-      .lrn_out_stamp        (),
-      .lrn_active_half      (lrn_active_half),
-      .lrn_shadow_on        (lrn_shadow_on),
-      .lrn_busy             (lrn_busy),
-      .lrn_insert           (lrn_insert),
-      .lrn_lookup_corr_cnt  (),
-      .lrn_lookup_unc_cnt   (),
-      .lrn_insert_corr_cnt  (),
-      .lrn_insert_unc_cnt   (),
-      .lrn_swap             (),
-      .lrn_swap_deferred    (),
-      .lrn_swap_pending     (),
-      .lrn_tmr_fix          ()
-  );
-
-  mlg_clear_engine #(
-      .NUM_CHANNELS(NUM_CHANNELS),
-      .BANK_DEPTH  (BANK_DEPTH)
-  ) u_clear (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .scb_start    (lrn_clear_start),
-      .scb_whole    (1'b0),
-      .scb_half     (lrn_clear_half),
-      .cfg_part_base(cfg_part_base),
-      .cfg_part_size(cfg_part_size),
-      .clr_req_valid(clr_req_valid),
-      .clr_req_ready(clr_req_ready),
-      .clr_req_row  (clr_req_row),
-      .scb_busy     (scb_clear_busy)
-  );
+  `include "mlg_learn_channel.svh"
 
   // The memory, channel 0 on the first eight ports
   logic [NUM_PORTS-1:0] ch_req_ready;
@@ -295,19 +192,7 @@ module mlg_presence_memory_fv #(
   end
   always_comb if (!fv_first && locked_q) assume (cfg_now == cfg_q);
 
-  // Bank 0 ports
-  logic [NUM_CHANNELS-1:0] valid;
-  logic [NUM_CHANNELS-1:0] ready;
-  logic [NUM_CHANNELS-1:0] rmw;
-  logic [ROW_W-1:0] row[NUM_CHANNELS];
-  logic [23:0] pos[NUM_CHANNELS];
-  logic [1:0] kcode[NUM_CHANNELS];
-  logic [NUM_CHANNELS-1:0] rsp_valid;
-  logic [63:0] rsp_data[NUM_CHANNELS];
-  logic [NUM_CHANNELS-1:0] rsp_unc;
-  logic [NUM_CHANNELS-1:0] clr_valid;
-  logic [NUM_CHANNELS-1:0] clr_ready;
-  logic [ROW_W-1:0] clr_row[NUM_CHANNELS];
+  `include "mlg_bank0_ports.svh"
 
   assign valid[0] = lrn_req_valid[0];
   assign rmw[0] = lrn_req_rmw[0];
@@ -332,25 +217,6 @@ module mlg_presence_memory_fv #(
     assign rsp_unc[c] = ch_rsp_uncorrectable[PORT];
     assign clr_ready[c] = all_clr_ready[PORT];
   end
-
-  logic scr_valid;
-  logic scr_ready;
-  logic scr_clear;
-  logic [ROW_W-1:0] scr_row;
-  logic hst_valid;
-  logic hst_ready;
-  logic hst_write;
-  logic [ROW_W-1:0] hst_row;
-  logic [63:0] hst_wdata;
-  assign scr_valid = scr_req_valid[0];
-  assign scr_ready = scr_req_ready[0];
-  assign scr_clear = scr_req_clear[0];
-  assign scr_row   = scr_req_row[0+:ROW_W];
-  assign hst_valid = hst_req_valid[0];
-  assign hst_ready = hst_req_ready[0];
-  assign hst_write = hst_req_write[0];
-  assign hst_row   = hst_req_row[0+:ROW_W];
-  assign hst_wdata = hst_req_wdata[0+:64];
 
   // Free requesters use bank 0 only, and hold a request with its fields
   // until it is granted. Channel 1 and its clear engine may withdraw one.
@@ -519,46 +385,6 @@ module mlg_presence_memory_fv #(
     end
   end
 
-  // Reads in flight, with the value they must return
-  logic [2:0] pipe_src[RSP_DELAY];
-  logic [ROW_W-1:0] pipe_row[RSP_DELAY];
-  logic pipe_rmw[RSP_DELAY];
-  logic [63:0] pipe_bits[RSP_DELAY];
-  logic pipe_valid[RSP_DELAY];
-  logic pipe_check[RSP_DELAY];
-  logic [63:0] pipe_value[RSP_DELAY];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int s = 0; s < RSP_DELAY; s++) begin
-        pipe_valid[s] <= 1'b0;
-        pipe_check[s] <= 1'b0;
-      end
-    end else begin
-      pipe_valid[0] <= read_grant;
-      pipe_check[0] <= read_mine;
-      for (int s = 1; s < RSP_DELAY; s++) begin
-        pipe_valid[s] <= pipe_valid[s-1];
-        pipe_check[s] <= pipe_check[s-1];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    pipe_src[0]   <= read_src;
-    pipe_row[0]   <= read_row;
-    pipe_rmw[0]   <= read_rmw;
-    pipe_bits[0]  <= read_bits;
-    pipe_value[0] <= value;
-    for (int s = 1; s < RSP_DELAY; s++) begin
-      pipe_src[s]   <= pipe_src[s-1];
-      pipe_row[s]   <= pipe_row[s-1];
-      pipe_rmw[s]   <= pipe_rmw[s-1];
-      pipe_bits[s]  <= pipe_bits[s-1];
-      pipe_value[s] <= pipe_value[s-1];
-    end
-  end
-
   // Writes of the word on their way to the SRAM: a write without read lands
   // at the end of the cycle after its grant, a RMW at the end of the sixth.
   // The last one landed is what the SRAM holds.
@@ -589,97 +415,17 @@ module mlg_presence_memory_fv #(
     for (int s = 1; s < RMW_LAND; s++) rmw_landing_value[s] <= rmw_landing_value[s-1];
   end
 
-  // Responses due now
-  logic [2:0] due_src;
-  logic due;
-  logic due_check;
-  logic [63:0] due_value;
-  assign due = pipe_valid[RSP_DELAY-1];
-  assign due_src = pipe_src[RSP_DELAY-1];
-  assign due_check = pipe_check[RSP_DELAY-1];
-  assign due_value = pipe_value[RSP_DELAY-1];
+  // Checks start after reset
+  logic checks_on;
+  assign checks_on = rst_n;
 
-  always_comb begin
-    if (rst_n) begin
-      // One access per cycle at the bank
-      assert ((grants & (grants - 1'b1)) == '0);
+  // Reads whose data is checked
+  logic read_checked;
+  assign read_checked = read_mine;
 
-      // Every read is answered five cycles after its grant, to its requester,
-      // with the value at its grant
-      for (int c = 0; c < NUM_CHANNELS; c++) begin
-        assert (rsp_valid[c] == (due && due_src == 3'(c)));
-        if (due && due_src == 3'(c) && due_check) begin
-          assert (rsp_data[c] == due_value && !rsp_unc[c]);
-        end
-      end
-      assert (scr_rsp_valid[0] == (due && due_src == SRC_SCRUB));
-      if (due && due_src == SRC_SCRUB && due_check) assert (!scr_rsp_uncorrectable[0]);
-      if (due && due_src == SRC_HOST) begin
-        assert (hst_rsp_valid[0]);
-        if (due_check) assert (hst_rsp_data[0+:64] == due_value && !hst_rsp_uncorrectable[0]);
-      end
-    end
-  end
+  `include "mlg_bank0_stages.svh"
 
-  // Induction helpers of the memory: reads are granted in even cycles and
-  // writes in odd ones, the bank's stages and the arbiter's slot records
-  // hold the reads we saw granted, and the other banks read nothing
-  function automatic logic at_most_one(logic [7:0] bits);
-    return (bits & (bits - 8'd1)) == 8'd0;
-  endfunction
-
-  logic odd;
-  assign odd = u_memory.mem_cycle_r[0];
-
-  always_comb begin
-    if (rst_n) begin
-      if (odd) begin
-        assert (u_memory.g_bank[0].u_arbiter.arb_rd_ch_r == '0);
-        assert (!u_memory.g_bank[0].u_arbiter.arb_rd_scr_r);
-        assert (!u_memory.g_bank[0].u_arbiter.arb_rd_hst_r);
-        assert (!u_memory.g_bank[0].u_arbiter.arb_rd_writes_r);
-      end else begin
-        assert (u_memory.g_bank[0].u_arbiter.arb_wr_clr_r == '0);
-        assert (!u_memory.g_bank[0].u_arbiter.arb_wr_scr_r);
-        assert (!u_memory.g_bank[0].u_arbiter.arb_wr_hst_r);
-      end
-      assert (at_most_one(
-          {u_memory.mem_owner_ch_r, u_memory.mem_owner_scrub_r, u_memory.mem_owner_host_r}
-      ));
-      assert (at_most_one(
-          {
-            u_memory.g_bank[0].u_arbiter.arb_rd_ch_r,
-            u_memory.g_bank[0].u_arbiter.arb_rd_scr_r,
-            u_memory.g_bank[0].u_arbiter.arb_rd_hst_r
-          }
-      ));
-      assert (at_most_one(
-          {
-            u_memory.g_bank[0].u_arbiter.arb_wr_clr_r,
-            u_memory.g_bank[0].u_arbiter.arb_wr_scr_r,
-            u_memory.g_bank[0].u_arbiter.arb_wr_hst_r
-          }
-      ));
-      for (int r = 0; r < 2; r++) begin
-        assert (at_most_one(
-            {
-              u_memory.g_bank[0].u_arbiter.arb_rec_owner_ch_r[r*NUM_CHANNELS+:NUM_CHANNELS],
-              u_memory.g_bank[0].u_arbiter.arb_rec_owner_scrub_r[r]
-            }
-        ));
-      end
-      if (read_grant) assert (!odd);
-      if (write_grant) assert (odd);
-      for (int r = 0; r < 2; r++) begin
-        automatic int s = 2 * r + (odd ? 0 : 1);
-        assert (u_memory.g_bank[0].u_arbiter.arb_rec_write_r[r] == (pipe_valid[s] && pipe_rmw[s]));
-        if (pipe_valid[s] && pipe_rmw[s]) begin
-          assert (u_memory.g_bank[0].u_arbiter.arb_rec_row_r[r*ROW_W+:ROW_W] == pipe_row[s]);
-        end
-      end
-    end
-  end
-
+  // The other banks read nothing
   for (genvar b = 1; b < NUM_BANKS; b++) begin : g_idle
     always_comb begin
       if (rst_n) begin
@@ -692,30 +438,6 @@ module mlg_presence_memory_fv #(
     end
   end
 
-  logic stage_valid[RSP_DELAY];
-  logic [ROW_W-1:0] stage_row[RSP_DELAY];
-  logic [2:0] stage_src[RSP_DELAY];
-  logic [1:0] stage_op[RSP_DELAY];
-  assign stage_valid[0] = u_memory.g_bank[0].u_bank.bnk_valid_s1;
-  assign stage_valid[1] = u_memory.g_bank[0].u_bank.bnk_valid_s2;
-  assign stage_valid[2] = u_memory.g_bank[0].u_bank.bnk_valid_s3;
-  assign stage_valid[3] = u_memory.g_bank[0].u_bank.bnk_valid_s4;
-  assign stage_valid[4] = u_memory.g_bank[0].u_bank.bnk_valid_s5;
-  assign stage_row[0] = u_memory.g_bank[0].u_bank.bnk_row_s1;
-  assign stage_row[1] = u_memory.g_bank[0].u_bank.bnk_row_s2;
-  assign stage_row[2] = u_memory.g_bank[0].u_bank.bnk_row_s3;
-  assign stage_row[3] = u_memory.g_bank[0].u_bank.bnk_row_s4;
-  assign stage_row[4] = u_memory.g_bank[0].u_bank.bnk_row_s5;
-  assign stage_src[0] = u_memory.g_bank[0].u_bank.bnk_src_s1;
-  assign stage_src[1] = u_memory.g_bank[0].u_bank.bnk_src_s2;
-  assign stage_src[2] = u_memory.g_bank[0].u_bank.bnk_src_s3;
-  assign stage_src[3] = u_memory.g_bank[0].u_bank.bnk_src_s4;
-  assign stage_src[4] = u_memory.g_bank[0].u_bank.bnk_src_s5;
-  assign stage_op[0] = u_memory.g_bank[0].u_bank.bnk_op_s1;
-  assign stage_op[1] = u_memory.g_bank[0].u_bank.bnk_op_s2;
-  assign stage_op[2] = u_memory.g_bank[0].u_bank.bnk_op_s3;
-  assign stage_op[3] = u_memory.g_bank[0].u_bank.bnk_op_s4;
-  assign stage_op[4] = u_memory.g_bank[0].u_bank.bnk_op_s5;
 
   always_comb begin
     if (rst_n) begin
@@ -765,47 +487,6 @@ module mlg_presence_memory_fv #(
     end
   end
 
-  // Data of the watched word in the bank's stages
-  logic [63:0] landing_value;
-  logic [ 7:0] landing_check;
-  logic [ 7:0] read_check_s2;
-  logic [ 7:0] read_check_s3;
-  assign landing_value = write_landing ? write_landing_value : rmw_landing_value[RMW_LAND-1];
-
-  mlg_secded_enc #(
-      .NUM_CHANNELS(NUM_CHANNELS),
-      .BANK_DEPTH  (BANK_DEPTH)
-  ) u_landing_check (
-      .enc_data (landing_value),
-      .enc_check(landing_check)
-  );
-
-  mlg_secded_enc #(
-      .NUM_CHANNELS(NUM_CHANNELS),
-      .BANK_DEPTH  (BANK_DEPTH)
-  ) u_read_check_s2 (
-      .enc_data (pipe_value[1]),
-      .enc_check(read_check_s2)
-  );
-
-  mlg_secded_enc #(
-      .NUM_CHANNELS(NUM_CHANNELS),
-      .BANK_DEPTH  (BANK_DEPTH)
-  ) u_read_check_s3 (
-      .enc_data (pipe_value[2]),
-      .enc_check(read_check_s3)
-  );
-
-  logic [23:0] stage_pos  [RSP_DELAY-1];
-  logic [ 1:0] stage_kcode[RSP_DELAY-1];
-  assign stage_pos[0]   = u_memory.g_bank[0].u_bank.bnk_pos_s1;
-  assign stage_pos[1]   = u_memory.g_bank[0].u_bank.bnk_pos_s2;
-  assign stage_pos[2]   = u_memory.g_bank[0].u_bank.bnk_pos_s3;
-  assign stage_pos[3]   = u_memory.g_bank[0].u_bank.bnk_pos_s4;
-  assign stage_kcode[0] = u_memory.g_bank[0].u_bank.bnk_kcode_s1;
-  assign stage_kcode[1] = u_memory.g_bank[0].u_bank.bnk_kcode_s2;
-  assign stage_kcode[2] = u_memory.g_bank[0].u_bank.bnk_kcode_s3;
-  assign stage_kcode[3] = u_memory.g_bank[0].u_bank.bnk_kcode_s4;
 
   always_comb begin
     if (rst_n) begin
