@@ -24,6 +24,7 @@ setundef -anyseq
 [files]
 mlg_learn_presence_fv.sv
 mlg_learn_channel.svh
+mlg_learn_clear_checks.svh
 ../../rtl/include/mlg_params.vh
 ../../rtl/mlg_learn.v
 ../../rtl/mlg_learn_aging.v

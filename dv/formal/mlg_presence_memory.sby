@@ -32,6 +32,7 @@ setundef -undriven -anyseq
 [files]
 mlg_presence_memory_fv.sv
 mlg_learn_channel.svh
+mlg_learn_clear_checks.svh
 mlg_bank0_ports.svh
 mlg_bank0_stages.svh
 ../../rtl/include/mlg_params.vh
