@@ -210,9 +210,90 @@ A pixel is saturated when its raw value is at least PIXEL.SAT_LEVEL and it is no
 Tile features
 -------------
 
-Tiles are numbered by tile column u = x / 16 and tile row v = y / 16. For each tile the encoder forms the 16 column sums S[c] (c = 0 to 15, each the sum of the 16 output pixels of column 16u + c in tile row v) and the tile sum T = S[0] + ... + S[15]. The centred column sums are D[c] = 16 * S[c] - T.
+Tiles are numbered by tile column u = x / 16 and tile row v = y / 16. Each channel reduces every tile to its 64-bit signature with a small binarized convolutional network of fixed shape and programmable weights, and forms a brightness code and a saturated count beside it. Only the tile's own pixels count, so a signature never depends on a neighbouring tile. All pixel values below are output pixels of ingest, after dead-pixel replacement.
 
-The generator used for the projections and for the hash is xorshift64 on a 64-bit state s. One step is:
+Block sums
+~~~~~~~~~~
+
+The tile's pixels p[y][x] (y, x = 0 to 15 inside the tile) become an 8x8 map of block sums
+
+.. code-block:: text
+
+   X[i][j] = p[2i][2j] + p[2i][2j+1] + p[2i+1][2j] + p[2i+1][2j+1]      (i, j = 0 to 7)
+
+each from 0 to 16,380.
+
+Conv1
+~~~~~
+
+Conv1 has 16 filters f = 0 to 15 of 3x3 weights w_f[k] in {+1, -1}, where k = 3 * dr + dc for window row dr and window column dc (0 to 2 each, top left first). Bit k of the filter's kernel field (see Encoder block) is 1 for +1 and 0 for -1. The weight sum is Sw_f = w_f[0] + ... + w_f[8], an odd number from -9 to 9. Conv1 is evaluated at the 6x6 positions (r, c), r and c from 0 to 5, where the window X[r + dr][c + dc] lies inside the tile. With
+
+.. code-block:: text
+
+   A = sum over k of w_f[k] * X[r + dr][c + dc]
+   S = sum over k of X[r + dr][c + dc]
+   a = 9 * A - Sw_f * S
+
+the output bit is C_f[r][c] = 1 when a >= T1_f and 0 otherwise, where T1_f is the filter's 21-bit two's complement threshold CONV1_THRESH. The response a is that of the zero-mean kernel 9 * w_f - Sw_f, so adding a constant to every pixel of a tile does not change a, and |a| is at most 40 * 16,380 = 655,200. A filter whose nine weights are equal has a = 0 everywhere, so its bits are 1 exactly when T1_f <= 0.
+
+The reset kernels are these, with T1 = 0 for every filter:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Filter
+     - Kernel
+     - Plus-one weights
+   * - 0, 1
+     - 0x007, 0x1C0
+     - top row, bottom row
+   * - 2, 3
+     - 0x049, 0x124
+     - left column, right column
+   * - 4, 5
+     - 0x038, 0x092
+     - middle row, middle column
+   * - 6, 7
+     - 0x111, 0x054
+     - main diagonal, anti-diagonal
+   * - 8, 9
+     - 0x010, 0x1EF
+     - centre, all but the centre
+   * - 10, 11
+     - 0x01B, 0x1B0
+     - top-left 2x2, bottom-right 2x2
+   * - 12, 13
+     - 0x036, 0x0D8
+     - top-right 2x2, bottom-left 2x2
+   * - 14, 15
+     - 0x155, 0x0BA
+     - corners and centre, cross
+
+OR pool
+~~~~~~~
+
+Each filter's 6x6 bit map is pooled by 2x2 OR to 3x3:
+
+.. code-block:: text
+
+   Q_f[i][j] = C_f[2i][2j] | C_f[2i][2j+1] | C_f[2i+1][2j] | C_f[2i+1][2j+1]      (i, j = 0 to 2)
+
+The 144 pooled bits form the map M, with bit m = 48 * i + 16 * j + f holding Q_f[i][j].
+
+Conv2 and the signature
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Conv2 has 64 filters g = 0 to 63, one per signature bit. Filter g is a weight row of 152 bits: weights W_g[m] in bits 143:0, one for each map bit m, and an 8-bit threshold T2_g in bits 151:144. Its response is the number of map bits that equal their weight,
+
+.. code-block:: text
+
+   p_g = popcount(~(W_g XOR M))      (0 to 144)
+
+and signature bit g is 1 when p_g >= T2_g. A threshold of 0 always gives 1, and one above 144 always gives 0.
+
+The brightness code is T[19:16], where T is the sum of the tile's 256 pixels, so it holds the top four bits of the tile mean T / 256. The saturated count is the number of saturated pixels in the tile (0 to 256).
+
+The generator used for the weight fill and for the hash is xorshift64 on a 64-bit state s. One step is:
 
 .. code-block:: text
 
@@ -222,18 +303,40 @@ The generator used for the projections and for the hash is xorshift64 on a 64-bi
 
 with logical shifts on 64 bits. Seeded with a 32-bit value, the initial state is s0 = {~seed, seed} (the complement in bits 63:32, the seed in bits 31:0), which is never zero. The outputs are r1 = step(s0), r2 = step(r1) and so on.
 
-The projection matrix of a channel comes from PROJ_SEED. Entry M[i][c] (row i = 0 to 63, column c = 0 to 15) is +1 when bit i of r(c+1) is 0 and -1 when it is 1. Projection i is P[i] = M[i][0] * D[0] + ... + M[i][15] * D[15]. Signature bit i is 1 when P[i] > 0 and 0 otherwise, so a zero projection gives 0 and a flat tile gives the signature 0.
+Weight memory
+~~~~~~~~~~~~~
 
-The brightness code is T[19:16], the top four bits of the tile mean T / 256. The saturated count is the number of saturated pixels in the tile (0 to 256).
+Each channel keeps its 64 conv2 weight rows in its own memory, each row with 9 check bits of a SECDED code. Data bit i of a row (0 to 151) takes a 9-bit column: bits 0 to 83 take the weight-3 values in increasing numeric order (0x007, 0x00B, 0x00D, 0x00E, 0x013, ...), bits 84 to 151 the first 68 weight-5 values in increasing order (0x01F, 0x02F, 0x037, ...), and check bit j takes 1 << j. The check bits are the XOR of the columns of the set data bits, and a row of zeros has zero check bits. As in the Bloom memory, a zero syndrome is no error, a syndrome equal to one column is a single error in that bit, and any other syndrome is uncorrectable.
+
+The rows are written by three writers: host row writes, the fill and the write-back of corrected rows. The fill writes all 64 rows from the channel's WEIGHT_SEED: row g gets weight bits 63:0 from r(3g + 1), bits 127:64 from r(3g + 2), bits 143:128 from bits 15:0 of r(3g + 3), and T2_g = 72. The fill runs after every core reset with the reset seed, so a channel works out of reset with random conv2 weights, and again on a FILL command. A host WRITE command writes one row from the staged WEIGHT_DATA, and a READ command loads one row, corrected, into WEIGHT_DATA. Host commands and the fill run only while the channel is disabled and not busy (see Encoder block), and nothing else writes while they run.
+
+Every read of a row is decoded, whether conv2 reads it for a tile, a READ command reads it, or the walk reads it. The walk reads one row at a time, rows 0 to 63 in turn, in cycles that conv2 and the host commands leave free, so that the rows of a disabled channel are checked too. Every row is read at least once in any 8,192 cycles in which no command runs.
+
+* A read that finds a single error uses the corrected row. The channel holds one write-back of a corrected row. When it holds none, the row is queued for write-back, WEIGHT_ECC.CORRECTED counts and the CORRECTED cause is set. When the same row is already queued, or another row is, nothing is counted or queued, and a later read finds the error again. A queued row is written back corrected in a cycle that no reader uses. So every single error is counted exactly once, when its write-back is queued, whichever reader finds it first.
+* A host WRITE of the queued row and a FILL cancel the queued write-back, so a corrected old row never lands over a new one.
+* A read that finds an uncorrectable row marks the row bad. If it was not marked already, WEIGHT_ECC.UNCORRECTABLE counts and the ENCODER cause is set. WEIGHT_STATUS.ERROR is high while any row is marked. A host WRITE of the row or a FILL removes the mark.
+* A tile for which conv2 read an uncorrectable row is invalid. Conv2 reads every row for every tile, so every tile of the channel is invalid until the row is rewritten.
+
+Parity
+~~~~~~
+
+The encoder keeps the rows in progress in a line memory, a pending store and a pair of pooled maps (see the design description). Every field of them carries one even parity bit over the field, the tile column u of the tile it belongs to (6 bits) and bit 0 of its tile row v, and the field is checked against the u and v at which it is used. A stored bit that flips, or a field of the other tile row or of a tile column that differs from the expected one in a single bit, is then a parity error, and a field whose tag differs in an even number of bits is not seen. A tile whose fields show a parity error leaves the encoder invalid. ENC_ERRORS.PARITY counts such tiles, once per tile, and the ENCODER cause is set. A parity error in a tile of a row that is discarded (see Tile order and pacing) is not counted.
+
+Invalid tiles
+~~~~~~~~~~~~~
+
+A tile that the encoder marks invalid, for a parity error or an uncorrectable weight row, keeps its signature, brightness and saturated count as computed, gets its lookups and its score, and is handled by learning control and the scorer as an invalid tile (see Learning and scoring).
 
 Tile order and pacing
 ~~~~~~~~~~~~~~~~~~~~~
 
 Tiles leave the encoder in raster order, one frame after another. After the last tile of a frame follows an end marker, and after the last tile of an aborted frame with a record an abort marker. Markers pass through the hasher and learning control in order and close the frame at the scorer.
 
-A tile row is ready once its 16th line has been accumulated. Tile j of the row is due 256 * j cycles after that. A tile leaves at its due time or later, and at least 16 cycles after the previous tile. Pacing spreads a channel's memory traffic to one tile per 256 cycles, and the 16-cycle floor lets the encoder catch up after a downstream stall. The last row of a frame is released during the first row of the next frame.
+A tile row is ready once its last pixel has passed through conv1 and the pooled maps, a fixed number of cycles after ingest accepts it. Tile j of the row is due 256 * j cycles after the row is ready, and it leaves at its due time or later. Pacing spreads a channel's memory traffic to one tile per 256 cycles. Conv2 works through the tiles of the ready row one at a time, 80 cycles per tile at most. It starts tile k of the tile stream (counted across rows and frames) in the first cycle in which the row is ready, conv2 has finished tile k - 1 and tile k - 2 left the encoder at an earlier edge. The encoder holds at most two finished tiles, so this start rule keeps it from overwriting one. The last row of a frame is released during the first row of the next frame.
 
-If a tile row becomes ready while the previous row still has unreleased tiles, the encoder has overrun. The frame is aborted with the overrun flag, the new row is discarded, and the rest of the frame is dropped up to the next SOF. OVERRUN is counted and the OVERRUN cause set. Column sums are never overwritten. An overrun needs a long downstream stall and cannot happen with the memory supply of the default slot table. A frame that overruns on its first tile row still has a record, with no tiles and the aborted and overrun flags, and a later frame error of the same frame changes nothing.
+The rows of a finished pooled map stay until conv2 has started the row's last tile. If ingest accepts the last pixel of the next tile row at or before the edge at which conv2 starts the previous row's last tile, the encoder has overrun. The frame is aborted with the overrun flag, the new row is discarded, and the rest of the frame is dropped up to the next SOF. OVERRUN is counted and the OVERRUN cause set. A pooled map is never overwritten before conv2 has read it. A frame that overruns on its first tile row still has a record, with no tiles and the aborted and overrun flags, and a later frame error of the same frame changes nothing.
+
+The stall that a row tolerates follows from the start rule. For a row of n >= 3 tiles with tiles leaving at their due times, conv2 starts the last tile at the edge after tile n - 3 leaves, 256 * (n - 3) cycles after the row is ready, while the next row's last pixel comes 256 * n cycles after the row's own last pixel at the earliest. A downstream stall that holds back tile n - 3, or any earlier tile by as much, is therefore tolerated up to 766 - F cycles, where F is the front end's fixed delay from the last pixel to the row being ready (about 760 cycles in all), and one more cycle overruns. With the memory supply of any legal slot table such a stall cannot happen.
 
 Bands and hashing
 -----------------
@@ -270,7 +373,7 @@ The check bits are a Hsiao SECDED code. Each of the 72 codeword bits has an 8-bi
 Learning and scoring
 --------------------
 
-Learning control handles one tile at a time per channel. It reads the word of each band b < n in the active half (a lookup). Band b is present when all k positions are set in the corrected word. The tile is invalid when any of its lookups found an uncorrectable word. The score is the number of absent bands, n minus the number of present ones.
+Learning control handles one tile at a time per channel. It reads the word of each band b < n in the active half (a lookup). Band b is present when all k positions are set in the corrected word. The tile is invalid when the encoder marked it invalid (see Invalid tiles) or any of its lookups found an uncorrectable word. The score is the number of absent bands, n minus the number of present ones.
 
 In learn mode a tile is inserted when it is not invalid, its saturated count is below LEARN.SAT_LIMIT and its score is below LEARN.THRESH. The insert is a read-modify-write (RMW) that sets the k positions in the active word of every absent band and, while shadow inserts are on, a RMW that sets them in the shadow word of every band b < n. The next tile's lookups start only after all inserts of this tile have been granted, so every tile sees the inserts of all earlier tiles of its channel. In watch mode nothing is inserted. TILES.INSERTED counts the tiles that pass the insert decision, including those whose bands were all present already.
 
@@ -496,7 +599,7 @@ Frames in flight
 
 A frame is in flight from the cycle in which ingest accepts its pixel (W - 1, 15), which gives it a record, until telemetry takes its summary from the scorer. Each frame in flight holds at most one entry in each of two queues of four entries. The encoder's marker queue holds the frame's end or abort marker until the marker leaves the encoder, and the channel's decision queue in telemetry holds the frame's send decision until the summary is taken.
 
-In normal operation a frame's summary is taken before the next frame of the channel gets its record, so at most one frame is in flight. The next frame needs 16 lines of W pixels of its own before it has a record, which take at least 16 * W = 256 * (W / 16) cycles, 256 cycles for the smallest frame. The summary of a frame is taken at most 256 * (W / 16 - 1) + D cycles after its last pixel. Its last tile row is ready at the last pixel, pacing releases the row's last tile 256 * (W / 16 - 1) cycles later, and D covers the projection of that tile, its tile-to-score latency of at most 64 cycles and the end marker's way to telemetry. D stays well below 256 cycles as long as learning control takes less than 256 cycles per tile, so that tiles never queue behind each other. Every legal slot table (G at most 6, see Global block) guarantees this: a tile needs at most three accesses per bank in turn, a lookup and two inserts, each granted within 4G + 1 = 25 cycles, and such a table gives the channel at least the three slots of the default supply, so no tile waits for a clear.
+In normal operation a frame's summary is taken before the next frame of the channel gets its record, so at most one frame is in flight. The next frame needs 16 lines of W pixels of its own before it has a record, which take at least 16 * W = 256 * (W / 16) cycles, 256 cycles for the smallest frame. The summary of a frame is taken at most 256 * (W / 16 - 1) + D cycles after its last pixel. Its last tile row is ready a fixed delay after the last pixel, pacing releases the row's last tile 256 * (W / 16 - 1) cycles after that, and D covers that delay, conv2's work on that tile, its tile-to-score latency of at most 64 cycles and the end marker's way to telemetry. D stays well below 256 cycles as long as learning control takes less than 256 cycles per tile, so that tiles never queue behind each other. Every legal slot table (G at most 6, see Global block) guarantees this: a tile needs at most three accesses per bank in turn, a lookup and two inserts, each granted within 4G + 1 = 25 cycles, and such a table gives the channel at least the three slots of the default supply, so no tile waits for a clear.
 
 Telemetry never holds the scorer back for the downlink. With ``tlm_tready`` low, summaries are still taken as they come and dropped as backpressure drops, so a stalled downlink cannot fill either queue, however long it lasts.
 
@@ -542,7 +645,7 @@ The sequence count counts the packets of the channel built before this one, modu
 Registers
 ---------
 
-The APB4 port reaches 32-bit registers at word-aligned byte offsets in a 4 KB space. The global block sits at 0x000 and channel c has its own block at 0x100 + 0x100 * c. Offsets of channels that the build does not have, unused offsets and unaligned addresses read as zero and ignore writes, with PSLVERR low. Every access completes with PREADY high in its first access-phase cycle, so APB accesses take exactly two cycles. The exceptions are an access that began before the core left reset, and one that begins in the core's first cycle out of reset when the release was too close to a ``clk`` edge to resolve (see Clocks and resets and Wrapper reset). PSTRB is ignored: every write writes the whole register. PPROT is ignored. As APB requires, PADDR, PWRITE and PWDATA must stay the same from the setup phase to the end of the access, because a write is checked in its setup phase and performed at the end of its access phase.
+The APB4 port reaches 32-bit registers at word-aligned byte offsets in a 4 KB space. The global block sits at 0x000, channel c has its own block at 0x100 + 0x100 * c and its encoder block at 0x800 + 0x100 * c. Offsets of channels that the build does not have, unused offsets and unaligned addresses read as zero and ignore writes, with PSLVERR low. Every access completes with PREADY high in its first access-phase cycle, so APB accesses take exactly two cycles. The exceptions are an access that began before the core left reset, and one that begins in the core's first cycle out of reset when the release was too close to a ``clk`` edge to resolve (see Clocks and resets and Wrapper reset). PSTRB is ignored: every write writes the whole register. PPROT is ignored. As APB requires, PADDR, PWRITE and PWDATA must stay the same from the setup phase to the end of the access, because a write is checked in its setup phase and performed at the end of its access phase.
 
 A written value takes effect at the clock edge that ends the access phase. "TMR" in the tables below means the field is held in three copies with a majority vote and refresh. Every configuration field and every persistent control state is TMR-held. A vote that corrects a disagreeing copy increments TMR_FIXES and sets the TMR error cause.
 
@@ -550,9 +653,9 @@ Access types: RW read and write, RO read only (writes ignored), W1C write one to
 
 A write that is refused is ignored as a whole and answered with PSLVERR high, and it sets the CONFIG error cause. Refused writes are:
 
-* a write of a locked field of channel c while the channel is enabled or busy (locked fields are marked L),
+* a write of a locked field of channel c while the channel is enabled or busy (locked fields are marked L), and any write of its encoder block while it is also weight busy,
 * a write of an out-of-range value (the table gives each field's range),
-* setting CTRL.ENABLE when the initial clear has not finished, when the channel is busy, or when the channel's partition is misaligned, runs past the memory, or overlaps the partition of another channel that is enabled or busy,
+* setting CTRL.ENABLE when the initial clear has not finished, when the channel is busy or weight busy, or when the channel's partition is misaligned, runs past the memory, or overlaps the partition of another channel that is enabled or busy,
 * setting CTRL.CLEAR while the channel is enabled or busy, together with ENABLE, or when the channel's partition is misaligned, runs past the memory, or overlaps the partition of another channel that is enabled or busy, because the clear would then write outside the partition or into another channel's filter,
 * a write of SLOT_TABLE1 that would make a slot table that is not legal (see Global block).
 
@@ -610,13 +713,13 @@ Global block
      - INTERVAL (cycles between scrub reads, 8 to 65535), ENABLE
    * - 0x20
      - IRQ_ERR_STATUS
-     - 8:0
+     - 9:0
      - W1C
      - 0
      - Error causes (see Interrupts)
    * - 0x24
      - IRQ_ERR_ENABLE
-     - 8:0
+     - 9:0
      - RW TMR
      - 0
      - Enables onto irq_error
@@ -723,7 +826,7 @@ Channel block
      - Automatic swap every PERIOD frames, 0 off, 1 refused
    * - 0x04
      - STATUS
-     - ENABLED (0), BUSY (1), ACTIVE_HALF (2), DEGRADED (3, W1C), TRIGGER (4), CLEARING (5), SHADOW_ON (6), SWAP_PENDING (7)
+     - ENABLED (0), BUSY (1), ACTIVE_HALF (2), DEGRADED (3, W1C), TRIGGER (4), CLEARING (5), SHADOW_ON (6), SWAP_PENDING (7), WEIGHT_BUSY (8)
      - RO, W1C
      - 0
      - Channel state
@@ -739,12 +842,6 @@ Channel block
      - RW TMR L
      - see text
      - Base in units of 1,024 words, size code s for 1,024 << s words (0 to 5, and not larger than the memory). Alignment and the end of the partition are checked when ENABLE is set
-   * - 0x10
-     - PROJ_SEED
-     - 31:0
-     - RW TMR L
-     - 0x5EED0000 + c
-     - Projection seed
    * - 0x14
      - HASH_SEED
      - 31:0
@@ -886,6 +983,79 @@ Channel block
 
 The reset partition of channel c gives every channel of the build an equal share: size code s = log2(total words / channels / 1024) and BASE = c << s. The default build gives 8,192 words (512 kbit) to each of four channels, and the small build all 8,192 words to its one channel.
 
+Encoder block
+~~~~~~~~~~~~~
+
+The encoder block of channel c sits at 0x800 + 0x100 * c. It holds the channel's conv1 weights and thresholds, the weight seed and the indirect access to the conv2 weight rows. Every write of this block is refused while the channel is enabled, busy (STATUS.BUSY) or weight busy (STATUS.WEIGHT_BUSY), so weights change only while the channel is disabled and idle. New weights change every signature, so software clears the partition after loading them. The hardware does not.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Field (bits)
+     - Access
+     - Reset
+     - Description
+   * - 0x00 + 4i
+     - CONV1_KERNEL[i], i = 0 to 7
+     - LOW (8:0), HIGH (24:16)
+     - RW TMR L
+     - see Conv1
+     - Kernels of conv1 filters 2i (LOW) and 2i + 1 (HIGH), bit k is weight k, 1 for +1 and 0 for -1
+   * - 0x20 + 4f
+     - CONV1_THRESH[f], f = 0 to 15
+     - T1 (20:0)
+     - RW TMR L
+     - 0
+     - Threshold of conv1 filter f, two's complement. Bits 31:21 are ignored on writes and read as zero
+   * - 0x60
+     - WEIGHT_SEED
+     - 31:0
+     - RW TMR L
+     - 0x3B1D0000 + c
+     - Seed of the fill
+   * - 0x64
+     - WEIGHT_ROW
+     - ROW (5:0)
+     - RW TMR L
+     - 0
+     - Row of the next WRITE or READ command
+   * - 0x68 + 4i
+     - WEIGHT_DATA[i], i = 0 to 4
+     - 31:0 (23:0 for i = 4)
+     - RW L
+     - 0
+     - Staged row bits 32i + 31 to 32i. WEIGHT_DATA[4] holds weights 143:128 in bits 15:0 and T2 in bits 23:16
+   * - 0x7C
+     - WEIGHT_CMD
+     - WRITE (0), READ (1), FILL (2)
+     - W1S
+     - 0
+     - Start one command. Reads as 0. A write with more than one bit set is refused, and one with none does nothing
+   * - 0x80
+     - WEIGHT_STATUS
+     - ERROR (0), READ_ERROR (1)
+     - RO
+     - 0
+     - ERROR: a row is marked uncorrectable. READ_ERROR: the last READ found the row uncorrectable, and WEIGHT_DATA holds its stored data bits uncorrected
+   * - 0x84
+     - WEIGHT_ECC
+     - CORRECTED (15:0), UNCORRECTABLE (31:16)
+     - RC
+     - 0
+     - Weight rows queued for write-back, rows newly marked uncorrectable
+   * - 0x88
+     - ENC_ERRORS
+     - PARITY (15:0)
+     - RC
+     - 0
+     - Tiles made invalid by a parity error in the encoder
+
+WEIGHT_DATA is staging only, held in single flip-flops, because it matters only until the WRITE command that uses it, and a READ back checks what was written.
+
+A command runs from the edge that ends its write. The channel reads STATUS.WEIGHT_BUSY from that edge until the command is done: at most 8 cycles for WRITE and READ, and at most 80 cycles for FILL. After a core reset the fill runs from the core's first cycle out of reset, with WEIGHT_BUSY set, and ends within 80 cycles, long before the initial clear. While WEIGHT_BUSY is set, writes of the encoder block and setting CTRL.ENABLE are refused. WEIGHT_BUSY does not count as busy for the other locked fields or for the partition checks. For example, a WEIGHT_ROW write in the core's first cycle out of reset is refused, and the same write after WEIGHT_BUSY has fallen is accepted and used by the next command.
+
 Interrupts
 ~~~~~~~~~~
 
@@ -901,7 +1071,7 @@ Interrupts
    * - 1
      - OVERRUN: an encoder overrun, or a frame dropped at the limit of frames in flight
    * - 2
-     - CORRECTED: a single-bit error found by any reader
+     - CORRECTED: a single-bit error found by any reader of the Bloom memory, or a weight row queued for write-back
    * - 3
      - UNCORRECTABLE: a double-bit error found by any reader
    * - 4
@@ -914,6 +1084,8 @@ Interrupts
      - AXI: an AXI burst got SLVERR
    * - 8
      - DROP: a summary was dropped (tokens or backpressure)
+   * - 9
+     - ENCODER: a weight row newly marked uncorrectable, or a tile made invalid by a parity error in the encoder
 
 Watchdog
 --------

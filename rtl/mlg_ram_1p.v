@@ -178,6 +178,64 @@ module mlg_ram_1p #(
 
       // This 2:1 mux sits between the macros and the user's read register.
       assign ram_rdata = ram_bank_sel_rd_r ? ram_high_rdata : ram_low_rdata;
+    end else if (DEPTH == 512 && WIDTH <= 64 && ADDR_W == 9) begin : g_512x64
+      localparam MACRO_W = 64;
+      wire [MACRO_W-1:0] ram_macro_rdata;
+
+      // Unused columns are written as zero
+      RM_IHPSG13_1P_512x64_c2_bm_bist u_macro (
+          .A_CLK      (clk),
+          .A_MEN      (ram_ce),
+          .A_WEN      (ram_write),
+          .A_REN      (ram_read),
+          .A_ADDR     (ram_addr),
+          .A_DIN      ({{(MACRO_W - WIDTH) {1'b0}}, ram_wdata}),
+          .A_DLY      (1'b1),
+          .A_DOUT     (ram_macro_rdata),
+          .A_BM       ({MACRO_W{1'b1}}),
+          .A_BIST_CLK (1'b0),
+          .A_BIST_EN  (1'b0),
+          .A_BIST_MEN (1'b0),
+          .A_BIST_WEN (1'b0),
+          .A_BIST_REN (1'b0),
+          .A_BIST_ADDR({ADDR_W{1'b0}}),
+          .A_BIST_DIN ({MACRO_W{1'b0}}),
+          .A_BIST_BM  ({MACRO_W{1'b0}})
+      );
+
+      assign ram_rdata = ram_macro_rdata[WIDTH-1:0];
+    end else if (DEPTH == 64 && WIDTH > 128 && WIDTH <= 192 && ADDR_W == 6) begin : g_64x192
+      localparam MACRO_W = 64;
+      localparam SLICES = 3;
+      localparam PAD_W = SLICES * MACRO_W;
+      wire [PAD_W-1:0] ram_pad_wdata = {{(PAD_W - WIDTH) {1'b0}}, ram_wdata};
+      wire [PAD_W-1:0] ram_pad_rdata;
+
+      // Three macros side by side, unused columns written as zero
+      genvar slice;
+      for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_slice
+        RM_IHPSG13_1P_64x64_c2_bm_bist u_macro (
+            .A_CLK      (clk),
+            .A_MEN      (ram_ce),
+            .A_WEN      (ram_write),
+            .A_REN      (ram_read),
+            .A_ADDR     (ram_addr),
+            .A_DIN      (ram_pad_wdata[slice*MACRO_W+:MACRO_W]),
+            .A_DLY      (1'b1),
+            .A_DOUT     (ram_pad_rdata[slice*MACRO_W+:MACRO_W]),
+            .A_BM       ({MACRO_W{1'b1}}),
+            .A_BIST_CLK (1'b0),
+            .A_BIST_EN  (1'b0),
+            .A_BIST_MEN (1'b0),
+            .A_BIST_WEN (1'b0),
+            .A_BIST_REN (1'b0),
+            .A_BIST_ADDR({ADDR_W{1'b0}}),
+            .A_BIST_DIN ({MACRO_W{1'b0}}),
+            .A_BIST_BM  ({MACRO_W{1'b0}})
+        );
+      end
+
+      assign ram_rdata = ram_pad_rdata[WIDTH-1:0];
     end else begin : g_no_macro
       mlg_ram_1p_size_has_no_macro u_no_macro ();
     end

@@ -16,11 +16,63 @@ localparam SAT_COUNT_W = 9;
 // Tile features
 localparam SIG_W = 64;
 localparam BRIGHT_W = 4;
-localparam COLSUM_W = 16;
 localparam TILESUM_W = 20;
-localparam CENTERED_W = 22;
-localparam PROJ_W = 27;
 localparam PRNG_W = 64;
+
+// Encoder network
+localparam BLOCKS_PER_TILE = 8;
+localparam BLOCK_COL_W = PIX_COORD_W - 1;
+localparam PAIR_SUM_W = 13;
+localparam BLOCK_SUM_W = 14;
+localparam CONV1_FILTERS = 16;
+localparam CONV1_TAPS = 9;
+localparam CONV1_KERNELS_W = CONV1_FILTERS * CONV1_TAPS;
+localparam CONV1_RESP_W = 21;
+localparam CONV1_THRESH_W = CONV1_FILTERS * CONV1_RESP_W;
+localparam CONV1_POSITIONS = 6;
+localparam POOL_POSITIONS = 3;
+localparam POOL_ROW_W = POOL_POSITIONS * CONV1_FILTERS;
+localparam MAP_W = POOL_POSITIONS * POOL_ROW_W;
+localparam CONV2_FILTERS = SIG_W;
+localparam CONV2_T2_W = 8;
+localparam WEIGHT_ROW_W = MAP_W + CONV2_T2_W;
+localparam WEIGHT_CHECK_W = 9;
+localparam WEIGHT_CODE_W = WEIGHT_ROW_W + WEIGHT_CHECK_W;
+localparam WEIGHT_ROWS = CONV2_FILTERS;
+localparam WEIGHT_ROW_SEL_W = 6;
+localparam [7:0] FILL_T2 = 8'd72;
+localparam [CONV1_KERNELS_W-1:0] CONV1_KERNELS_RESET = {
+  9'h0BA, 9'h155, 9'h0D8, 9'h036, 9'h1B0, 9'h01B, 9'h1EF, 9'h010,
+  9'h054, 9'h111, 9'h092, 9'h038, 9'h124, 9'h049, 9'h1C0, 9'h007
+};
+
+// Line memory entry: pair sum and the two previous block rows, each field
+// followed by its parity bit
+localparam LINE_PAIR_LSB = 0;
+localparam LINE_OLD_LSB = PAIR_SUM_W + 1;
+localparam LINE_NEW_LSB = LINE_OLD_LSB + BLOCK_SUM_W + 1;
+localparam LINE_WORD_W = LINE_NEW_LSB + BLOCK_SUM_W + 1;
+localparam LINE_DEPTH = MAX_WIDTH_PIX / 2;
+
+// Pooled map words: {half, tile column, word}. Words 0 to 2 hold pooled
+// rows with parity in bit 48, word 3 the running sums.
+localparam MAP_WORDS_PER_TILE = 4;
+localparam MAP_WORD_SEL_W = 2;
+localparam MAP_WORD_W = POOL_ROW_W + 1;
+localparam MAP_ADDR_W = 1 + TILE_COORD_W + MAP_WORD_SEL_W;
+localparam MAP_DEPTH = 2 * (MAX_WIDTH_PIX / TILE_SIZE) * MAP_WORDS_PER_TILE;
+localparam [MAP_WORD_SEL_W-1:0] MAP_SUMS_WORD = 2'd3;
+localparam SUMS_TILE_LSB = 0;
+localparam SUMS_SAT_LSB = TILESUM_W;
+localparam SUMS_INVALID_BIT = SUMS_SAT_LSB + SAT_COUNT_W;
+localparam SUMS_PARITY_BIT = SUMS_INVALID_BIT + 1;
+
+// Encoder timing
+localparam ENC_FRONT_DELAY = 16;
+localparam CONV2_MAX_CYCLES = 80;
+localparam WEIGHT_CMD_MAX_CYCLES = 8;
+localparam WEIGHT_FILL_MAX_CYCLES = 80;
+localparam WEIGHT_WALK_MAX_CYCLES = 8192;
 
 // Bands and hashing
 localparam NUM_BANKS = 8;

@@ -36,7 +36,7 @@ localparam STATUS_ENABLED_LSB = 4;
 localparam STATUS_BUSY_LSB = 8;
 
 // Error interrupt causes
-localparam IRQ_ERR_W = 9;
+localparam IRQ_ERR_W = 10;
 localparam ERR_MALFORMED = 0;
 localparam ERR_OVERRUN = 1;
 localparam ERR_CORRECTED = 2;
@@ -46,6 +46,7 @@ localparam ERR_WATCHDOG = 5;
 localparam ERR_CONFIG = 6;
 localparam ERR_AXI = 7;
 localparam ERR_DROP = 8;
+localparam ERR_ENCODER = 9;
 
 // Event interrupt causes
 localparam IRQ_EVT_W = 8;
@@ -57,7 +58,6 @@ localparam REG_CH_CTRL = 8'h00;
 localparam REG_CH_STATUS = 8'h04;
 localparam REG_CH_FRAME_SIZE = 8'h08;
 localparam REG_CH_PARTITION = 8'h0C;
-localparam REG_CH_PROJ_SEED = 8'h10;
 localparam REG_CH_HASH_SEED = 8'h14;
 localparam REG_CH_HASH_CFG = 8'h18;
 localparam REG_CH_PIXEL = 8'h1C;
@@ -102,6 +102,7 @@ localparam CHST_TRIGGER_BIT = 4;
 localparam CHST_CLEARING_BIT = 5;
 localparam CHST_SHADOW_ON_BIT = 6;
 localparam CHST_SWAP_PENDING_BIT = 7;
+localparam CHST_WEIGHT_BUSY_BIT = 8;
 
 // Field positions of the remaining channel registers
 localparam FRAME_WIDTH_LSB = 0;
@@ -123,7 +124,7 @@ localparam DEAD_VALID_BIT = 31;
 
 // Reset values of channel fields
 localparam [6:0] FRAME_TILES_RESET = 7'd16;
-localparam [31:0] PROJ_SEED_RESET = 32'h5EED_0000;
+localparam [31:0] WEIGHT_SEED_RESET = 32'h3B1D_0000;
 localparam [31:0] HASH_SEED_RESET = 32'h4A5B_0000;
 localparam [3:0] BANDS_RESET = 4'd8;
 localparam [2:0] K_RESET = 3'd4;
@@ -137,3 +138,23 @@ localparam [15:0] TOKEN_RATE_RESET = 16'h0100;
 localparam [15:0] TOKEN_DEPTH_RESET = 16'd1024;
 localparam [10:0] APID_BASE_RESET = 11'h100;
 localparam [23:0] WATCHDOG_RESET = 24'h10_0000;
+
+// Encoder block, at ENC_BLOCK_BASE + channel * 0x100
+localparam ENC_BLOCK_BASE = 12'h800;
+localparam REG_ENC_CONV1_KERNEL = 8'h00;
+localparam REG_ENC_CONV1_THRESH = 8'h20;
+localparam REG_ENC_WEIGHT_SEED = 8'h60;
+localparam REG_ENC_WEIGHT_ROW = 8'h64;
+localparam REG_ENC_WEIGHT_DATA = 8'h68;
+localparam REG_ENC_WEIGHT_CMD = 8'h7C;
+localparam REG_ENC_WEIGHT_STATUS = 8'h80;
+localparam REG_ENC_WEIGHT_ECC = 8'h84;
+localparam REG_ENC_ERRORS = 8'h88;
+localparam WEIGHT_DATA_WORDS = 5;
+localparam KERNEL_LOW_LSB = 0;
+localparam KERNEL_HIGH_LSB = 16;
+localparam WCMD_WRITE_BIT = 0;
+localparam WCMD_READ_BIT = 1;
+localparam WCMD_FILL_BIT = 2;
+localparam WSTATUS_ERROR_BIT = 0;
+localparam WSTATUS_READ_ERROR_BIT = 1;
