@@ -1,0 +1,9 @@
++incdir+rtl/include
+rtl/mlg_ram_1p.v
+rtl/mlg_tmr_copy.v
+rtl/mlg_tmr_reg.v
+rtl/mlg_prng_step.v
+rtl/mlg_weight_ecc_enc.v
+rtl/mlg_weight_ecc_dec.v
+rtl/mlg_enc_weights.v
+dv/assert/mlg_enc_weights_chk.sv
