@@ -1,7 +1,8 @@
 // Host port: APB4 registers, AXI4 window, watchdogs and interrupts.
 // The APB front end and global block sit in one part, each channel has its
-// own register block with its watchdog, and the AXI4 window talks to the
-// memory's host ports. Nothing here holds pipeline data of the channels.
+// own register block with its watchdog and an encoder register block, and
+// the AXI4 window talks to the memory's host ports. Nothing here holds
+// pipeline data of the channels.
 module mlg_host #(
     parameter NUM_CHANNELS = 4,
     parameter BANK_DEPTH   = 4096
@@ -65,7 +66,6 @@ module mlg_host #(
     cfg_fill,
     cfg_dead_table,
     cfg_frame_cfg,
-    cfg_proj_seed,
     cfg_hash_seed,
     cfg_bands,
     cfg_kcode,
@@ -74,6 +74,14 @@ module mlg_host #(
     cfg_token_rate,
     cfg_token_depth,
     cfg_apid,
+    hst_conv1_kernels,
+    hst_conv1_thresh,
+    hst_weight_seed,
+    hst_wcmd_write,
+    hst_wcmd_read,
+    hst_wcmd_fill,
+    hst_wrow,
+    hst_wdata,
     cfg_slot_table,
     cfg_scrub_interval,
     cfg_scrub_en,
@@ -87,6 +95,15 @@ module mlg_host #(
     ing_pix_accepted,
     enc_overrun,
     enc_busy,
+    enc_wread_done,
+    enc_wread_data,
+    enc_wread_error,
+    enc_weight_busy,
+    enc_weight_error,
+    enc_wcorrected_evt,
+    enc_wuncorr_evt,
+    enc_parity_evt,
+    enc_tmr_fix,
     lrn_active_half,
     lrn_shadow_on,
     lrn_busy,
@@ -191,7 +208,6 @@ module mlg_host #(
   output wire [NUM_CHANNELS*PIX_W-1:0] cfg_fill;
   output wire [NUM_CHANNELS*DEAD_TABLE_W-1:0] cfg_dead_table;
   output wire [NUM_CHANNELS*FCFG_W-1:0] cfg_frame_cfg;
-  output wire [NUM_CHANNELS*PRNG_SEED_W-1:0] cfg_proj_seed;
   output wire [NUM_CHANNELS*PRNG_SEED_W-1:0] cfg_hash_seed;
   output wire [NUM_CHANNELS*BAND_CNT_W-1:0] cfg_bands;
   output wire [NUM_CHANNELS*K_CODE_W-1:0] cfg_kcode;
@@ -200,6 +216,16 @@ module mlg_host #(
   output wire [NUM_CHANNELS*TOKEN_CFG_W-1:0] cfg_token_rate;
   output wire [NUM_CHANNELS*TOKEN_CFG_W-1:0] cfg_token_depth;
   output wire [NUM_CHANNELS*APID_W-1:0] cfg_apid;
+
+  // Encoder configuration and weight memory commands
+  output wire [NUM_CHANNELS*CONV1_KERNELS_W-1:0] hst_conv1_kernels;
+  output wire [NUM_CHANNELS*CONV1_THRESH_W-1:0] hst_conv1_thresh;
+  output wire [NUM_CHANNELS*PRNG_SEED_W-1:0] hst_weight_seed;
+  output wire [NUM_CHANNELS-1:0] hst_wcmd_write;
+  output wire [NUM_CHANNELS-1:0] hst_wcmd_read;
+  output wire [NUM_CHANNELS-1:0] hst_wcmd_fill;
+  output wire [NUM_CHANNELS*WEIGHT_ROW_SEL_W-1:0] hst_wrow;
+  output wire [NUM_CHANNELS*WEIGHT_ROW_W-1:0] hst_wdata;
 
   // Global configuration
   output wire [SLOT_TABLE_W-1:0] cfg_slot_table;
@@ -219,6 +245,15 @@ module mlg_host #(
   input wire [NUM_CHANNELS-1:0] ing_pix_accepted;
   input wire [NUM_CHANNELS-1:0] enc_overrun;
   input wire [NUM_CHANNELS-1:0] enc_busy;
+  input wire [NUM_CHANNELS-1:0] enc_wread_done;
+  input wire [NUM_CHANNELS*WEIGHT_ROW_W-1:0] enc_wread_data;
+  input wire [NUM_CHANNELS-1:0] enc_wread_error;
+  input wire [NUM_CHANNELS-1:0] enc_weight_busy;
+  input wire [NUM_CHANNELS-1:0] enc_weight_error;
+  input wire [NUM_CHANNELS-1:0] enc_wcorrected_evt;
+  input wire [NUM_CHANNELS-1:0] enc_wuncorr_evt;
+  input wire [NUM_CHANNELS-1:0] enc_parity_evt;
+  input wire [NUM_CHANNELS-1:0] enc_tmr_fix;
   input wire [NUM_CHANNELS-1:0] lrn_active_half;
   input wire [NUM_CHANNELS-1:0] lrn_shadow_on;
   input wire [NUM_CHANNELS-1:0] lrn_busy;
@@ -257,6 +292,10 @@ module mlg_host #(
   wire [NUM_CHANNELS*REG_DATA_W-1:0] hst_ch_rd_data;
   wire [NUM_CHANNELS-1:0] hst_busy;
   wire [NUM_CHANNELS*CH_FIX_W-1:0] hst_ch_tmr_fix_cnt;
+  wire [NUM_CHANNELS-1:0] hst_enc_wr_en;
+  wire [NUM_CHANNELS*REG_DATA_W-1:0] hst_enc_rd_data;
+  wire [NUM_CHANNELS-1:0] hst_weight_busy;
+  wire [NUM_CHANNELS*CH_FIX_W-1:0] hst_enc_tmr_fix_cnt;
 
   genvar ch;
   generate
@@ -274,6 +313,7 @@ module mlg_host #(
           .hst_rd_offset(hst_rd_offset),
           .hst_rd_data(hst_ch_rd_data[ch*REG_DATA_W+:REG_DATA_W]),
           .hst_busy(hst_busy[ch]),
+          .hst_weight_busy(hst_weight_busy[ch]),
           .hst_tmr_fix_cnt(hst_ch_tmr_fix_cnt[ch*CH_FIX_W+:CH_FIX_W]),
           .ing_err_valid(ing_err_valid[ch]),
           .ing_err_kind(ing_err_kind[ch*MAL_W+:MAL_W]),
@@ -311,7 +351,6 @@ module mlg_host #(
           .cfg_fill(cfg_fill[ch*PIX_W+:PIX_W]),
           .cfg_dead_table(cfg_dead_table[ch*DEAD_TABLE_W+:DEAD_TABLE_W]),
           .cfg_frame_cfg(cfg_frame_cfg[ch*FCFG_W+:FCFG_W]),
-          .cfg_proj_seed(cfg_proj_seed[ch*PRNG_SEED_W+:PRNG_SEED_W]),
           .cfg_hash_seed(cfg_hash_seed[ch*PRNG_SEED_W+:PRNG_SEED_W]),
           .cfg_bands(cfg_bands[ch*BAND_CNT_W+:BAND_CNT_W]),
           .cfg_kcode(cfg_kcode[ch*K_CODE_W+:K_CODE_W]),
@@ -323,6 +362,38 @@ module mlg_host #(
           .hst_clear_start(hst_clear_start[ch]),
           .hst_wdg_fire(hst_wdg_fire[ch]),
           .hst_degraded(hst_degraded[ch])
+      );
+
+      mlg_host_encregs #(
+          .NUM_CHANNELS(NUM_CHANNELS),
+          .BANK_DEPTH(BANK_DEPTH),
+          .CHANNEL(ch)
+      ) u_encregs (
+          .clk(clk),
+          .rst_n(rst_n),
+          .hst_wr_en(hst_enc_wr_en[ch]),
+          .hst_wr_offset(hst_wr_offset),
+          .hst_wr_data(hst_wr_data),
+          .hst_rd_offset(hst_rd_offset),
+          .hst_rd_data(hst_enc_rd_data[ch*REG_DATA_W+:REG_DATA_W]),
+          .hst_weight_busy(hst_weight_busy[ch]),
+          .hst_tmr_fix_cnt(hst_enc_tmr_fix_cnt[ch*CH_FIX_W+:CH_FIX_W]),
+          .enc_wread_done(enc_wread_done[ch]),
+          .enc_wread_data(enc_wread_data[ch*WEIGHT_ROW_W+:WEIGHT_ROW_W]),
+          .enc_wread_error(enc_wread_error[ch]),
+          .enc_weight_busy(enc_weight_busy[ch]),
+          .enc_weight_error(enc_weight_error[ch]),
+          .enc_wcorrected_evt(enc_wcorrected_evt[ch]),
+          .enc_wuncorr_evt(enc_wuncorr_evt[ch]),
+          .enc_parity_evt(enc_parity_evt[ch]),
+          .hst_conv1_kernels(hst_conv1_kernels[ch*CONV1_KERNELS_W+:CONV1_KERNELS_W]),
+          .hst_conv1_thresh(hst_conv1_thresh[ch*CONV1_THRESH_W+:CONV1_THRESH_W]),
+          .hst_weight_seed(hst_weight_seed[ch*PRNG_SEED_W+:PRNG_SEED_W]),
+          .hst_wcmd_write(hst_wcmd_write[ch]),
+          .hst_wcmd_read(hst_wcmd_read[ch]),
+          .hst_wcmd_fill(hst_wcmd_fill[ch]),
+          .hst_wrow(hst_wrow[ch*WEIGHT_ROW_SEL_W+:WEIGHT_ROW_SEL_W]),
+          .hst_wdata(hst_wdata[ch*WEIGHT_ROW_W+:WEIGHT_ROW_W])
       );
     end
   endgenerate
@@ -353,11 +424,15 @@ module mlg_host #(
       .hst_wr_data(hst_wr_data),
       .hst_rd_offset(hst_rd_offset),
       .hst_ch_rd_data(hst_ch_rd_data),
+      .hst_enc_wr_en(hst_enc_wr_en),
+      .hst_enc_rd_data(hst_enc_rd_data),
       .cfg_enable(cfg_enable),
       .hst_busy(hst_busy),
+      .hst_weight_busy(hst_weight_busy),
       .cfg_part_base(cfg_part_base),
       .cfg_part_size(cfg_part_size),
       .hst_ch_tmr_fix_cnt(hst_ch_tmr_fix_cnt),
+      .hst_enc_tmr_fix_cnt(hst_enc_tmr_fix_cnt),
       .ing_err_valid(ing_err_valid),
       .enc_overrun(enc_overrun),
       .hst_wdg_fire(hst_wdg_fire),
@@ -377,6 +452,10 @@ module mlg_host #(
       .hst_axi_uncorrectable(hst_axi_uncorrectable),
       .hst_axi_wr_error(hst_axi_wr_error),
       .hst_axi_rd_error(hst_axi_rd_error),
+      .enc_wcorrected_evt(enc_wcorrected_evt),
+      .enc_wuncorr_evt(enc_wuncorr_evt),
+      .enc_parity_evt(enc_parity_evt),
+      .enc_tmr_fix(enc_tmr_fix),
       .lrn_tmr_fix(lrn_tmr_fix),
       .sco_tmr_fix(sco_tmr_fix),
       .cfg_slot_table(cfg_slot_table),

@@ -16,6 +16,7 @@ module mlg_host_chregs #(
     hst_rd_offset,
     hst_rd_data,
     hst_busy,
+    hst_weight_busy,
     hst_tmr_fix_cnt,
     ing_err_valid,
     ing_err_kind,
@@ -53,7 +54,6 @@ module mlg_host_chregs #(
     cfg_fill,
     cfg_dead_table,
     cfg_frame_cfg,
-    cfg_proj_seed,
     cfg_hash_seed,
     cfg_bands,
     cfg_kcode,
@@ -80,6 +80,7 @@ module mlg_host_chregs #(
   input wire [CH_BLOCK_SHIFT-1:0] hst_rd_offset;
   output reg [REG_DATA_W-1:0] hst_rd_data;
   output wire hst_busy;
+  input wire hst_weight_busy;
   output wire [CH_FIX_W-1:0] hst_tmr_fix_cnt;
 
   // Unit events and state
@@ -121,7 +122,6 @@ module mlg_host_chregs #(
   output wire [PIX_W-1:0] cfg_fill;
   output wire [DEAD_TABLE_W-1:0] cfg_dead_table;
   output wire [FCFG_W-1:0] cfg_frame_cfg;
-  output wire [PRNG_SEED_W-1:0] cfg_proj_seed;
   output wire [PRNG_SEED_W-1:0] cfg_hash_seed;
   output wire [BAND_CNT_W-1:0] cfg_bands;
   output wire [K_CODE_W-1:0] cfg_kcode;
@@ -180,7 +180,6 @@ module mlg_host_chregs #(
   localparam [PIXEL_CFG_W-1:0] PIXEL_CFG_RESET = {{PIX_W{1'b0}}, SAT_LEVEL_RESET};
   localparam [FRAME_SIZE_W-1:0] FRAME_SIZE_RESET = {FRAME_TILES_RESET, FRAME_TILES_RESET};
   localparam [PARTITION_W-1:0] PARTITION_RESET = {PART_SIZE_RESET, PART_BASE_RESET};
-  localparam [PRNG_SEED_W-1:0] PROJ_SEED_CH_RESET = PROJ_SEED_RESET + CHANNEL;
   localparam [PRNG_SEED_W-1:0] HASH_SEED_CH_RESET = HASH_SEED_RESET + CHANNEL;
   localparam [APID_W-1:0] APID_CH_RESET = APID_BASE_RESET + CHANNEL;
   localparam [NOVELTY_W-1:0] NOVELTY_CFG_RESET = NOVELTY_RESET;
@@ -211,25 +210,24 @@ module mlg_host_chregs #(
   localparam CNT_SWAPS = 19;
   localparam CNT_DEFERRED = 20;
 
-  localparam NUM_TMR = 32;
+  localparam NUM_TMR = 31;
   localparam FIX_CNT_W = CH_FIX_W;
   localparam TMR_CTRL = 0;
   localparam TMR_SWAP = 1;
   localparam TMR_DEGRADED = 2;
   localparam TMR_FRAME_SIZE = 3;
   localparam TMR_PARTITION = 4;
-  localparam TMR_PROJ_SEED = 5;
-  localparam TMR_HASH_SEED = 6;
-  localparam TMR_HASH_CFG = 7;
-  localparam TMR_PIXEL = 8;
-  localparam TMR_LEARN = 9;
-  localparam TMR_TRIG_LEVEL = 10;
-  localparam TMR_TRIG_THRESH = 11;
-  localparam TMR_TOKEN_RATE = 12;
-  localparam TMR_TOKEN_DEPTH = 13;
-  localparam TMR_APID = 14;
-  localparam TMR_WATCHDOG = 15;
-  localparam TMR_DEAD0 = 16;
+  localparam TMR_HASH_SEED = 5;
+  localparam TMR_HASH_CFG = 6;
+  localparam TMR_PIXEL = 7;
+  localparam TMR_LEARN = 8;
+  localparam TMR_TRIG_LEVEL = 9;
+  localparam TMR_TRIG_THRESH = 10;
+  localparam TMR_TOKEN_RATE = 11;
+  localparam TMR_TOKEN_DEPTH = 12;
+  localparam TMR_APID = 13;
+  localparam TMR_WATCHDOG = 14;
+  localparam TMR_DEAD0 = 15;
 
   localparam DEAD_BLOCK_SEL = 2'b01;
 
@@ -334,18 +332,6 @@ module mlg_host_chregs #(
       }),
       .tmr_q(hst_partition_q),
       .tmr_fix(hst_tmr_fix[TMR_PARTITION])
-  );
-
-  mlg_tmr_reg #(
-      .WIDTH      (PRNG_SEED_W),
-      .RESET_VALUE(PROJ_SEED_CH_RESET)
-  ) u_proj_seed (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .tmr_wr_en  (hst_wr_en & (hst_wr_offset == REG_CH_PROJ_SEED)),
-      .tmr_wr_data(hst_wr_data),
-      .tmr_q      (cfg_proj_seed),
-      .tmr_fix    (hst_tmr_fix[TMR_PROJ_SEED])
   );
 
   mlg_tmr_reg #(
@@ -659,7 +645,8 @@ module mlg_host_chregs #(
   // A swap is pending while the host request waits for a frame start and
   // while learning control holds a deferred one
   assign hst_status_word = {
-    24'd0,
+    23'd0,
+    hst_weight_busy,
     hst_swap_q | lrn_swap_pending,
     lrn_shadow_on,
     hst_clearing,
@@ -695,7 +682,6 @@ module mlg_host_chregs #(
           hst_rd_data[PART_BASE_LSB+:PART_BASE_W] = cfg_part_base;
           hst_rd_data[PART_SIZE_LSB+:PART_SIZE_W] = cfg_part_size;
         end
-        REG_CH_PROJ_SEED: hst_rd_data = cfg_proj_seed;
         REG_CH_HASH_SEED: hst_rd_data = cfg_hash_seed;
         REG_CH_HASH_CFG: begin
           hst_rd_data[HASH_BANDS_LSB+:BAND_CNT_W] = cfg_bands;

@@ -23,11 +23,15 @@ module mlg_host_regs #(
     hst_wr_data,
     hst_rd_offset,
     hst_ch_rd_data,
+    hst_enc_wr_en,
+    hst_enc_rd_data,
     cfg_enable,
     hst_busy,
+    hst_weight_busy,
     cfg_part_base,
     cfg_part_size,
     hst_ch_tmr_fix_cnt,
+    hst_enc_tmr_fix_cnt,
     ing_err_valid,
     enc_overrun,
     hst_wdg_fire,
@@ -47,6 +51,10 @@ module mlg_host_regs #(
     hst_axi_uncorrectable,
     hst_axi_wr_error,
     hst_axi_rd_error,
+    enc_wcorrected_evt,
+    enc_wuncorr_evt,
+    enc_parity_evt,
+    enc_tmr_fix,
     lrn_tmr_fix,
     sco_tmr_fix,
     cfg_slot_table,
@@ -79,11 +87,15 @@ module mlg_host_regs #(
   output wire [REG_DATA_W-1:0] hst_wr_data;
   output wire [CH_BLOCK_SHIFT-1:0] hst_rd_offset;
   input wire [NUM_CHANNELS*REG_DATA_W-1:0] hst_ch_rd_data;
+  output wire [NUM_CHANNELS-1:0] hst_enc_wr_en;
+  input wire [NUM_CHANNELS*REG_DATA_W-1:0] hst_enc_rd_data;
   input wire [NUM_CHANNELS-1:0] cfg_enable;
   input wire [NUM_CHANNELS-1:0] hst_busy;
+  input wire [NUM_CHANNELS-1:0] hst_weight_busy;
   input wire [NUM_CHANNELS*PART_BASE_W-1:0] cfg_part_base;
   input wire [NUM_CHANNELS*PART_SIZE_W-1:0] cfg_part_size;
   input wire [NUM_CHANNELS*CH_FIX_W-1:0] hst_ch_tmr_fix_cnt;
+  input wire [NUM_CHANNELS*CH_FIX_W-1:0] hst_enc_tmr_fix_cnt;
 
   // Events
   input wire [NUM_CHANNELS-1:0] ing_err_valid;
@@ -105,6 +117,10 @@ module mlg_host_regs #(
   input wire hst_axi_uncorrectable;
   input wire hst_axi_wr_error;
   input wire hst_axi_rd_error;
+  input wire [NUM_CHANNELS-1:0] enc_wcorrected_evt;
+  input wire [NUM_CHANNELS-1:0] enc_wuncorr_evt;
+  input wire [NUM_CHANNELS-1:0] enc_parity_evt;
+  input wire [NUM_CHANNELS-1:0] enc_tmr_fix;
   input wire [NUM_CHANNELS-1:0] lrn_tmr_fix;
   input wire [NUM_CHANNELS-1:0] sco_tmr_fix;
 
@@ -120,7 +136,9 @@ module mlg_host_regs #(
   localparam MAX_CHANNELS = 4;
   localparam BLOCK_W = REG_ADDR_W - CH_BLOCK_SHIFT;
   localparam OFFSET_W = CH_BLOCK_SHIFT;
-  localparam GLOBAL_FIX_W = 4;
+  localparam [BLOCK_W-1:0] CH_BLOCK_FIRST = CH_BLOCK_BASE[REG_ADDR_W-1:CH_BLOCK_SHIFT];
+  localparam [BLOCK_W-1:0] ENC_BLOCK_FIRST = ENC_BLOCK_BASE[REG_ADDR_W-1:CH_BLOCK_SHIFT];
+  localparam GLOBAL_FIX_W = 5;
   localparam FIX_SUM_W = 8;
   localparam UNIT_W = PART_BASE_W + 2;
   localparam UNIT_PAD_W = UNIT_W - PART_BASE_W;
@@ -145,6 +163,7 @@ module mlg_host_regs #(
   localparam [TRIG_W-1:0] TRIG_MAX = 13'd4096;
   localparam [TOKEN_CFG_W-1:0] TOKEN_DEPTH_MIN = 16'd104;
   localparam [PERIOD_W-1:0] PERIOD_REFUSED = 8'd1;
+  localparam [OFFSET_W-1:0] ENC_LAST_OFFSET = REG_ENC_ERRORS;
 
   // Global TMR registers
   localparam NUM_GLOBAL_TMR = 5;
@@ -253,9 +272,11 @@ module mlg_host_regs #(
   reg                   hst_apb_armed_r;
   reg                   hst_sel_global_r;
   reg  [        NC-1:0] hst_sel_ch_r;
+  reg  [        NC-1:0] hst_sel_enc_r;
   reg  [  OFFSET_W-1:0] hst_offset_r;
   reg                   hst_bad_value_r;
   reg                   hst_locked_r;
+  reg                   hst_enc_locked_r;
   reg                   hst_enable_set_r;
   reg                   hst_clear_set_r;
   reg  [REG_DATA_W-1:0] hst_prdata_r;
@@ -268,16 +289,19 @@ module mlg_host_regs #(
   wire                  hst_sel_global = hst_aligned & (hst_block == {BLOCK_W{1'b0}});
   wire [        NC-1:0] hst_sel_ch;
   wire                  hst_sel_any_ch = |hst_sel_ch;
+  wire [        NC-1:0] hst_sel_enc;
+  wire                  hst_sel_any_enc = |hst_sel_enc;
   wire [REG_DATA_W-1:0] hst_ch_word;
   wire                  hst_ch_enabled;
 
   generate
     for (ch = 0; ch < NC; ch = ch + 1) begin : g_sel
-      assign hst_sel_ch[ch] = hst_aligned & (hst_block == ch + 1);
+      assign hst_sel_ch[ch]  = hst_aligned & (hst_block == CH_BLOCK_FIRST + ch);
+      assign hst_sel_enc[ch] = hst_aligned & (hst_block == ENC_BLOCK_FIRST + ch);
     end
   endgenerate
 
-  // One-hot channel muxes
+  // One-hot channel muxes, channel and encoder blocks alike
   reg     [REG_DATA_W-1:0] hst_ch_word_or;
   reg                      hst_ch_enabled_or;
   integer                  sel;
@@ -287,7 +311,8 @@ module mlg_host_regs #(
     hst_ch_enabled_or = 1'b0;
     for (sel = 0; sel < NC; sel = sel + 1) begin
       hst_ch_word_or = hst_ch_word_or |
-          ({REG_DATA_W{hst_sel_ch[sel]}} & hst_ch_rd_data[sel*REG_DATA_W+:REG_DATA_W]);
+          ({REG_DATA_W{hst_sel_ch[sel]}} & hst_ch_rd_data[sel*REG_DATA_W+:REG_DATA_W]) |
+          ({REG_DATA_W{hst_sel_enc[sel]}} & hst_enc_rd_data[sel*REG_DATA_W+:REG_DATA_W]);
       hst_ch_enabled_or = hst_ch_enabled_or | (hst_sel_ch[sel] & cfg_enable[sel]);
     end
   end
@@ -332,7 +357,7 @@ module mlg_host_regs #(
           hst_ch_locked = 1'b1;
           hst_ch_bad = hst_wd_size > MAX_SIZE_CODE;
         end
-        REG_CH_PROJ_SEED, REG_CH_HASH_SEED, REG_CH_PIXEL, REG_CH_APID: begin
+        REG_CH_HASH_SEED, REG_CH_PIXEL, REG_CH_APID: begin
           hst_ch_locked = 1'b1;
         end
         REG_CH_HASH_CFG: begin
@@ -348,6 +373,12 @@ module mlg_host_regs #(
       endcase
     end
   end
+
+  // Encoder block: every register is locked, and a command takes one bit
+  wire hst_enc_locked = hst_offset <= ENC_LAST_OFFSET;
+  wire [1:0] hst_wd_cmd_count = {1'b0, apb_pwdata[WCMD_WRITE_BIT]} +
+      {1'b0, apb_pwdata[WCMD_READ_BIT]} + {1'b0, apb_pwdata[WCMD_FILL_BIT]};
+  wire hst_enc_bad = (hst_offset == REG_ENC_WEIGHT_CMD) & (hst_wd_cmd_count > 2'd1);
 
   // Slot table legality
   // A SLOT_TABLE1 write is checked here, in its setup phase, as the table it
@@ -430,9 +461,11 @@ module mlg_host_regs #(
       hst_apb_armed_r  <= 1'b0;
       hst_sel_global_r <= 1'b0;
       hst_sel_ch_r     <= {NC{1'b0}};
+      hst_sel_enc_r    <= {NC{1'b0}};
       hst_offset_r     <= {OFFSET_W{1'b0}};
       hst_bad_value_r  <= 1'b0;
       hst_locked_r     <= 1'b0;
+      hst_enc_locked_r <= 1'b0;
       hst_enable_set_r <= 1'b0;
       hst_clear_set_r  <= 1'b0;
       hst_prdata_r     <= {REG_DATA_W{1'b0}};
@@ -441,9 +474,12 @@ module mlg_host_regs #(
       if (hst_capture) begin
         hst_sel_global_r <= hst_sel_global;
         hst_sel_ch_r <= hst_sel_ch;
+        hst_sel_enc_r <= hst_sel_enc;
         hst_offset_r <= hst_offset;
-        hst_bad_value_r <= (hst_sel_any_ch & hst_ch_bad) | (hst_sel_global & hst_global_bad);
+        hst_bad_value_r <= (hst_sel_any_ch & hst_ch_bad) | (hst_sel_global & hst_global_bad) |
+            (hst_sel_any_enc & hst_enc_bad);
         hst_locked_r <= hst_sel_any_ch & hst_ch_locked;
+        hst_enc_locked_r <= hst_sel_any_enc & hst_enc_locked;
         hst_enable_set_r <= hst_ctrl_hit & apb_pwdata[CTRL_ENABLE_BIT] & ~hst_ch_enabled;
         hst_clear_set_r <= hst_ctrl_hit & apb_pwdata[CTRL_CLEAR_BIT];
         if (apb_pwrite) begin
@@ -455,28 +491,37 @@ module mlg_host_regs #(
     end
   end
 
-  // Access phase: live lock state of the addressed channel
+  // Access phase: live lock state of the addressed channel. Weight busy
+  // locks only the encoder block and the enable.
   wire    [NC-1:0] hst_blocked = cfg_enable | hst_busy;
   reg              hst_acc_blocked;
   reg              hst_acc_busy;
+  reg              hst_acc_weight_busy;
+  reg              hst_acc_enc_blocked;
   reg              hst_acc_part_bad;
   reg              hst_acc_overlap;
   integer          target;
   integer          pair;
 
   always @(*) begin
-    hst_acc_blocked  = 1'b0;
-    hst_acc_busy     = 1'b0;
-    hst_acc_part_bad = 1'b0;
-    hst_acc_overlap  = 1'b0;
+    hst_acc_blocked     = 1'b0;
+    hst_acc_busy        = 1'b0;
+    hst_acc_weight_busy = 1'b0;
+    hst_acc_enc_blocked = 1'b0;
+    hst_acc_part_bad    = 1'b0;
+    hst_acc_overlap     = 1'b0;
     for (target = 0; target < NC; target = target + 1) begin
       if (hst_sel_ch_r[target]) begin
-        hst_acc_blocked  = hst_acc_blocked | hst_blocked[target];
-        hst_acc_busy     = hst_acc_busy | hst_busy[target];
-        hst_acc_part_bad = hst_acc_part_bad | hst_part_bad_r[target];
+        hst_acc_blocked     = hst_acc_blocked | hst_blocked[target];
+        hst_acc_busy        = hst_acc_busy | hst_busy[target];
+        hst_acc_weight_busy = hst_acc_weight_busy | hst_weight_busy[target];
+        hst_acc_part_bad    = hst_acc_part_bad | hst_part_bad_r[target];
         for (pair = 0; pair < NC; pair = pair + 1) begin
           hst_acc_overlap = hst_acc_overlap | (hst_overlap_r[target*NC+pair] & hst_blocked[pair]);
         end
+      end
+      if (hst_sel_enc_r[target]) begin
+        hst_acc_enc_blocked = hst_acc_enc_blocked | hst_blocked[target] | hst_weight_busy[target];
       end
     end
   end
@@ -485,7 +530,9 @@ module mlg_host_regs #(
   // bad partition would wrap its rows or zero another channel's filter
   wire hst_acc_part_fault = hst_acc_part_bad | hst_acc_overlap;
   wire hst_refuse = hst_bad_value_r | (hst_locked_r & hst_acc_blocked) |
-      (hst_enable_set_r & (~hst_init_done_r | hst_acc_busy | hst_acc_part_fault)) |
+      (hst_enc_locked_r & hst_acc_enc_blocked) |
+      (hst_enable_set_r & (~hst_init_done_r | hst_acc_busy | hst_acc_weight_busy |
+          hst_acc_part_fault)) |
       (hst_clear_set_r & (hst_acc_blocked | hst_acc_part_fault));
   wire hst_write = hst_access & apb_pwrite;
   wire hst_write_ok = hst_write & ~hst_refuse;
@@ -496,6 +543,7 @@ module mlg_host_regs #(
   assign apb_prdata = hst_prdata_r;
 
   assign hst_ch_wr_en = {NC{hst_write_ok}} & hst_sel_ch_r;
+  assign hst_enc_wr_en = {NC{hst_write_ok}} & hst_sel_enc_r;
   assign hst_wr_offset = hst_offset_r;
   assign hst_wr_data = apb_pwdata;
   assign hst_rd_offset = hst_offset;
@@ -587,12 +635,14 @@ module mlg_host_regs #(
     end
     for (fix = 0; fix < NC; fix = fix + 1) begin
       hst_global_fix_cnt = hst_global_fix_cnt + {{(GLOBAL_FIX_W - 1) {1'b0}}, lrn_tmr_fix[fix]} +
-          {{(GLOBAL_FIX_W - 1) {1'b0}}, sco_tmr_fix[fix]};
+          {{(GLOBAL_FIX_W - 1) {1'b0}}, sco_tmr_fix[fix]} +
+          {{(GLOBAL_FIX_W - 1) {1'b0}}, enc_tmr_fix[fix]};
     end
     hst_fix_sum = {{(FIX_SUM_W - GLOBAL_FIX_W) {1'b0}}, hst_global_fix_cnt_r};
     for (fix = 0; fix < NC; fix = fix + 1) begin
       hst_fix_sum = hst_fix_sum +
-          {{(FIX_SUM_W - CH_FIX_W) {1'b0}}, hst_ch_tmr_fix_cnt[fix*CH_FIX_W+:CH_FIX_W]};
+          {{(FIX_SUM_W - CH_FIX_W) {1'b0}}, hst_ch_tmr_fix_cnt[fix*CH_FIX_W+:CH_FIX_W]} +
+          {{(FIX_SUM_W - CH_FIX_W) {1'b0}}, hst_enc_tmr_fix_cnt[fix*CH_FIX_W+:CH_FIX_W]};
     end
   end
 
@@ -615,7 +665,7 @@ module mlg_host_regs #(
   assign hst_err_set[ERR_MALFORMED] = |ing_err_valid;
   assign hst_err_set[ERR_OVERRUN] = |enc_overrun;
   assign hst_err_set[ERR_CORRECTED] = scb_corrected | hst_axi_corrected | (|lrn_lookup_corr_cnt) |
-      (|lrn_insert_corr_cnt);
+      (|lrn_insert_corr_cnt) | (|enc_wcorrected_evt);
   assign hst_err_set[ERR_UNCORRECTABLE] = scb_uncorrectable | hst_axi_uncorrectable |
       (|lrn_lookup_unc_cnt) | (|lrn_insert_unc_cnt);
   assign hst_err_set[ERR_TMR] = |hst_fix_sum_r;
@@ -623,6 +673,7 @@ module mlg_host_regs #(
   assign hst_err_set[ERR_CONFIG] = hst_config_error;
   assign hst_err_set[ERR_AXI] = hst_axi_wr_error | hst_axi_rd_error;
   assign hst_err_set[ERR_DROP] = (|tlm_token_drop) | (|tlm_bp_drop);
+  assign hst_err_set[ERR_ENCODER] = (|enc_wuncorr_evt) | (|enc_parity_evt);
 
   // Event causes, unused channel positions stay zero
   generate

@@ -61,6 +61,7 @@
 #define MLG_ERR_CONFIG (1u << 6)
 #define MLG_ERR_AXI (1u << 7)
 #define MLG_ERR_DROP (1u << 8)
+#define MLG_ERR_ENCODER (1u << 9)
 
 /* Event causes (IRQ_EVT_STATUS, IRQ_EVT_ENABLE) */
 #define MLG_EVT_TRIGGER(c) (1u << (c))
@@ -72,7 +73,6 @@
 #define MLG_CH_STATUS 0x04u
 #define MLG_CH_FRAME_SIZE 0x08u
 #define MLG_CH_PARTITION 0x0Cu
-#define MLG_CH_PROJ_SEED 0x10u
 #define MLG_CH_HASH_SEED 0x14u
 #define MLG_CH_HASH_CFG 0x18u
 #define MLG_CH_PIXEL 0x1Cu
@@ -115,6 +115,7 @@
 #define MLG_CHST_CLEARING (1u << 5)
 #define MLG_CHST_SHADOW_ON (1u << 6)
 #define MLG_CHST_SWAP_PENDING (1u << 7)
+#define MLG_CHST_WEIGHT_BUSY (1u << 8)
 
 #define MLG_FRAME_SIZE(w_tiles, h_tiles) \
   (((uint32_t)(w_tiles) & 0x7Fu) | (((uint32_t)(h_tiles) & 0x7Fu) << 16))
@@ -131,6 +132,42 @@
 #define MLG_DEAD(column, row, whole) \
   (((uint32_t)(column) & 0x3FFu) | (((uint32_t)(row) & 0x3FFu) << 16) | \
    ((whole) ? (1u << 30) : 0u) | (1u << 31))
+
+/* Encoder block. Every write of it is refused, with the CONFIG cause, while
+   the channel is enabled, busy or weight busy, and setting CTRL.ENABLE is
+   refused while weight busy. New weights change every signature, so clear
+   the partition after loading them. */
+#define MLG_ENC_BASE(c) (0x800u + 0x100u * (uint32_t)(c))
+#define MLG_ENC_CONV1_KERNEL(i) (0x00u + 4u * (uint32_t)(i))
+#define MLG_ENC_CONV1_THRESH(f) (0x20u + 4u * (uint32_t)(f))
+#define MLG_ENC_WEIGHT_SEED 0x60u
+#define MLG_ENC_WEIGHT_ROW 0x64u
+#define MLG_ENC_WEIGHT_DATA(i) (0x68u + 4u * (uint32_t)(i))
+#define MLG_ENC_WEIGHT_CMD 0x7Cu
+#define MLG_ENC_WEIGHT_STATUS 0x80u
+#define MLG_ENC_WEIGHT_ECC 0x84u
+#define MLG_ENC_ERRORS 0x88u
+
+#define MLG_CONV1_FILTERS 16u
+#define MLG_CONV1_KERNEL(low, high) \
+  (((uint32_t)(low) & 0x1FFu) | (((uint32_t)(high) & 0x1FFu) << 16))
+#define MLG_CONV1_THRESH(t) ((uint32_t)(int32_t)(t) & 0x1FFFFFu)
+
+/* A weight row is 152 bits: weights in 143:0 and T2 in 151:144. WEIGHT_DATA[i]
+   stages bits 32i+31 to 32i, so WEIGHT_DATA[4] holds weights 143:128 in its
+   bits 15:0 and T2 in 23:16. */
+#define MLG_WEIGHT_ROWS 64u
+#define MLG_WEIGHT_DATA_WORDS 5u
+#define MLG_WEIGHT_DATA4(weights_high, t2) \
+  (((uint32_t)(weights_high) & 0xFFFFu) | (((uint32_t)(t2) & 0xFFu) << 16))
+
+/* Write exactly one command bit. WEIGHT_BUSY stays set until the command is done. */
+#define MLG_WCMD_WRITE (1u << 0)
+#define MLG_WCMD_READ (1u << 1)
+#define MLG_WCMD_FILL (1u << 2)
+
+#define MLG_WSTATUS_ERROR (1u << 0)
+#define MLG_WSTATUS_READ_ERROR (1u << 1)
 
 /* Counter registers hold two 16-bit counters */
 #define MLG_LOW16(v) ((v) & 0xFFFFu)

@@ -1,4 +1,5 @@
-// Bound checkers of the host port: APB and AXI4 rules and the bank queues
+// Bound checkers of the host port: APB and AXI4 rules, the bank queues and
+// the encoder register locks
 module mlg_host_chk #(
     parameter NUM_CHANNELS = 4,
     parameter BANK_DEPTH   = 4096
@@ -43,7 +44,16 @@ module mlg_host_chk #(
     input logic [      NUM_CHANNELS*5-1:0] cfg_part_base,
     input logic [      NUM_CHANNELS*3-1:0] cfg_part_size,
     input logic                            scb_init_done,
-    input logic [                    63:0] cfg_slot_table
+    input logic [                    63:0] cfg_slot_table,
+    input logic [        NUM_CHANNELS-1:0] hst_weight_busy,
+    input logic [    NUM_CHANNELS*144-1:0] hst_conv1_kernels,
+    input logic [    NUM_CHANNELS*336-1:0] hst_conv1_thresh,
+    input logic [     NUM_CHANNELS*32-1:0] hst_weight_seed,
+    input logic [        NUM_CHANNELS-1:0] hst_wcmd_write,
+    input logic [        NUM_CHANNELS-1:0] hst_wcmd_read,
+    input logic [        NUM_CHANNELS-1:0] hst_wcmd_fill,
+    input logic [      NUM_CHANNELS*6-1:0] hst_wrow,
+    input logic [    NUM_CHANNELS*152-1:0] hst_wdata
 );
 
   localparam NUM_BANKS = 8;
@@ -328,6 +338,63 @@ module mlg_host_chk #(
     a_clear_pulse :
     assert property (@(posedge clk) disable iff (!rst_n) hst_clear_start[c] |=> !hst_clear_start[c])
     else $error("host: clear start longer than one cycle on channel %0d", c);
+
+    a_enable_weight_idle :
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+        cfg_enable[c]
+    ) |-> !$past(
+        hst_weight_busy[c]
+    ))
+    else $error("host: channel %0d enabled while weight busy", c);
+  end
+
+  // Encoder block: weights change and commands start only while the channel
+  // is disabled, idle and not weight busy, one command at a time
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_encoder
+    logic [2:0] wcmd;
+    logic enc_locked;
+    logic [144+336+32+6-1:0] enc_config;
+
+    assign wcmd = {hst_wcmd_fill[c], hst_wcmd_read[c], hst_wcmd_write[c]};
+    assign enc_locked = cfg_enable[c] || hst_busy[c] || hst_weight_busy[c];
+    assign enc_config = {
+      hst_conv1_kernels[c*144+:144],
+      hst_conv1_thresh[c*336+:336],
+      hst_weight_seed[c*32+:32],
+      hst_wrow[c*6+:6]
+    };
+
+    a_wcmd_one :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(wcmd))
+    else $error("host: more than one weight command on channel %0d", c);
+
+    a_wcmd_pulse :
+    assert property (@(posedge clk) disable iff (!rst_n) wcmd != 3'b000 |=> wcmd == 3'b000)
+    else $error("host: weight command longer than one cycle on channel %0d", c);
+
+    a_wcmd_unlocked :
+    assert property (@(posedge clk) disable iff (!rst_n) wcmd != 3'b000 |-> !$past(enc_locked))
+    else $error("host: weight command on locked channel %0d", c);
+
+    a_wcmd_busy :
+    assert property (@(posedge clk) disable iff (!rst_n) wcmd != 3'b000 |-> hst_weight_busy[c])
+    else $error("host: channel %0d not weight busy during its command", c);
+
+    a_enc_config_locked :
+    assert property (@(posedge clk) disable iff (!rst_n) !$stable(
+        enc_config
+    ) |-> !$past(
+        enc_locked
+    ))
+    else $error("host: encoder settings of locked channel %0d changed", c);
+
+    a_wdata_disabled :
+    assert property (@(posedge clk) disable iff (!rst_n) !$stable(
+        hst_wdata[c*152+:152]
+    ) |-> !$past(
+        cfg_enable[c]
+    ))
+    else $error("host: staged weight row of enabled channel %0d changed", c);
   end
 
 endmodule
@@ -382,47 +449,56 @@ bind mlg_host mlg_host_chk #(
     .NUM_CHANNELS(NUM_CHANNELS),
     .BANK_DEPTH  (BANK_DEPTH)
 ) u_host_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .apb_paddr      (apb_paddr),
-    .apb_psel       (apb_psel),
-    .apb_penable    (apb_penable),
-    .apb_pwrite     (apb_pwrite),
-    .apb_pready     (apb_pready),
-    .apb_pslverr    (apb_pslverr),
-    .axi_awlen      (axi_awlen),
-    .axi_awvalid    (axi_awvalid),
-    .axi_awready    (axi_awready),
-    .axi_wvalid     (axi_wvalid),
-    .axi_wready     (axi_wready),
-    .axi_bid        (axi_bid),
-    .axi_bresp      (axi_bresp),
-    .axi_bvalid     (axi_bvalid),
-    .axi_bready     (axi_bready),
-    .axi_arlen      (axi_arlen),
-    .axi_arvalid    (axi_arvalid),
-    .axi_arready    (axi_arready),
-    .axi_rid        (axi_rid),
-    .axi_rdata      (axi_rdata),
-    .axi_rresp      (axi_rresp),
-    .axi_rlast      (axi_rlast),
-    .axi_rvalid     (axi_rvalid),
-    .axi_rready     (axi_rready),
-    .irq_error      (irq_error),
-    .irq_event      (irq_event),
-    .hst_req_valid  (hst_req_valid),
-    .hst_req_ready  (hst_req_ready),
-    .hst_req_write  (hst_req_write),
-    .hst_req_row    (hst_req_row),
-    .hst_req_wdata  (hst_req_wdata),
-    .hst_rsp_valid  (hst_rsp_valid),
-    .cfg_enable     (cfg_enable),
-    .hst_clear_start(hst_clear_start),
-    .hst_busy       (hst_busy),
-    .cfg_part_base  (cfg_part_base),
-    .cfg_part_size  (cfg_part_size),
-    .scb_init_done  (scb_init_done),
-    .cfg_slot_table (cfg_slot_table)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .apb_paddr        (apb_paddr),
+    .apb_psel         (apb_psel),
+    .apb_penable      (apb_penable),
+    .apb_pwrite       (apb_pwrite),
+    .apb_pready       (apb_pready),
+    .apb_pslverr      (apb_pslverr),
+    .axi_awlen        (axi_awlen),
+    .axi_awvalid      (axi_awvalid),
+    .axi_awready      (axi_awready),
+    .axi_wvalid       (axi_wvalid),
+    .axi_wready       (axi_wready),
+    .axi_bid          (axi_bid),
+    .axi_bresp        (axi_bresp),
+    .axi_bvalid       (axi_bvalid),
+    .axi_bready       (axi_bready),
+    .axi_arlen        (axi_arlen),
+    .axi_arvalid      (axi_arvalid),
+    .axi_arready      (axi_arready),
+    .axi_rid          (axi_rid),
+    .axi_rdata        (axi_rdata),
+    .axi_rresp        (axi_rresp),
+    .axi_rlast        (axi_rlast),
+    .axi_rvalid       (axi_rvalid),
+    .axi_rready       (axi_rready),
+    .irq_error        (irq_error),
+    .irq_event        (irq_event),
+    .hst_req_valid    (hst_req_valid),
+    .hst_req_ready    (hst_req_ready),
+    .hst_req_write    (hst_req_write),
+    .hst_req_row      (hst_req_row),
+    .hst_req_wdata    (hst_req_wdata),
+    .hst_rsp_valid    (hst_rsp_valid),
+    .cfg_enable       (cfg_enable),
+    .hst_clear_start  (hst_clear_start),
+    .hst_busy         (hst_busy),
+    .cfg_part_base    (cfg_part_base),
+    .cfg_part_size    (cfg_part_size),
+    .scb_init_done    (scb_init_done),
+    .cfg_slot_table   (cfg_slot_table),
+    .hst_weight_busy  (hst_weight_busy),
+    .hst_conv1_kernels(hst_conv1_kernels),
+    .hst_conv1_thresh (hst_conv1_thresh),
+    .hst_weight_seed  (hst_weight_seed),
+    .hst_wcmd_write   (hst_wcmd_write),
+    .hst_wcmd_read    (hst_wcmd_read),
+    .hst_wcmd_fill    (hst_wcmd_fill),
+    .hst_wrow         (hst_wrow),
+    .hst_wdata        (hst_wdata)
 );
 
 bind mlg_host_axi_bank mlg_host_axi_bank_chk u_bank_chk (

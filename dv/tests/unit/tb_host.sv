@@ -1,8 +1,19 @@
 // Unit test of mlg_host against a register-level model written from the map
+`ifndef TB_HOST_CHANNELS
+`define TB_HOST_CHANNELS 4
+`endif
+`ifndef TB_HOST_DEPTH
+`define TB_HOST_DEPTH 4096
+`endif
+`ifndef TB_HOST_NAME
+`define TB_HOST_NAME "tb_host"
+`endif
+
 module tb;
 
-  parameter NUM_CHANNELS = 4;
-  parameter BANK_DEPTH = 4096;
+  parameter NUM_CHANNELS = `TB_HOST_CHANNELS;
+  parameter BANK_DEPTH = `TB_HOST_DEPTH;
+  localparam string TB_NAME = `TB_HOST_NAME;
 
   // Shared widths and the per-frame settings layout
   `include "mlg_params.vh"
@@ -41,7 +52,7 @@ module tb;
   localparam [7:0] O_STATUS = 8'h04;
   localparam [7:0] O_FRAME = 8'h08;
   localparam [7:0] O_PART = 8'h0C;
-  localparam [7:0] O_PROJ = 8'h10;
+  localparam [7:0] O_UNUSED10 = 8'h10;
   localparam [7:0] O_HASH = 8'h14;
   localparam [7:0] O_HCFG = 8'h18;
   localparam [7:0] O_PIXEL = 8'h1C;
@@ -56,6 +67,44 @@ module tb;
   localparam [7:0] O_COUNTERS = 8'h80;
   localparam [7:0] O_LATENCY = 8'hA8;
 
+  // Encoder block of channel c at 0x800 + 0x100 * c
+  localparam [11:0] ENC_BASE = 12'h800;
+  localparam [7:0] EO_KERNEL = 8'h00;
+  localparam [7:0] EO_THRESH = 8'h20;
+  localparam [7:0] EO_SEED = 8'h60;
+  localparam [7:0] EO_ROW = 8'h64;
+  localparam [7:0] EO_DATA = 8'h68;
+  localparam [7:0] EO_CMD = 8'h7C;
+  localparam [7:0] EO_WSTATUS = 8'h80;
+  localparam [7:0] EO_WECC = 8'h84;
+  localparam [7:0] EO_ERRORS = 8'h88;
+  localparam int KERNEL_REGS = 8;
+  localparam int FILTERS = 16;
+  localparam int DATA_REGS = 5;
+  localparam int ROW_BITS = 152;
+  localparam int CMD_MAX_CYCLES = 8;
+  localparam int FILL_MAX_CYCLES = 80;
+  // Reset kernels of filters 0 to 15, from the conv1 table
+  localparam logic [8:0] KERNEL_RESET[FILTERS] = '{
+      9'h007,
+      9'h1C0,
+      9'h049,
+      9'h124,
+      9'h038,
+      9'h092,
+      9'h111,
+      9'h054,
+      9'h010,
+      9'h1EF,
+      9'h01B,
+      9'h1B0,
+      9'h036,
+      9'h0D8,
+      9'h155,
+      9'h0BA
+  };
+  localparam [31:0] WEIGHT_SEED_BASE = 32'h3B1D_0000;
+
   // Error causes
   localparam E_MALFORMED = 0;
   localparam E_OVERRUN = 1;
@@ -66,6 +115,9 @@ module tb;
   localparam E_CONFIG = 6;
   localparam E_AXI = 7;
   localparam E_DROP = 8;
+  localparam E_ENCODER = 9;
+  localparam NUM_CAUSES = 10;
+  localparam [31:0] ALL_CAUSES = (1 << NUM_CAUSES) - 1;
 
   // Counter registers of a channel, index = (offset - 0x80) / 4
   localparam C_ERR_LINE = 0;
@@ -145,7 +197,6 @@ module tb;
   wire [NC*12-1:0] cfg_fill;
   wire [NC*512-1:0] cfg_dead_table;
   wire [NC*FCFG_W-1:0] cfg_frame_cfg;
-  wire [NC*32-1:0] cfg_proj_seed;
   wire [NC*32-1:0] cfg_hash_seed;
   wire [NC*4-1:0] cfg_bands;
   wire [NC*2-1:0] cfg_kcode;
@@ -154,6 +205,14 @@ module tb;
   wire [NC*16-1:0] cfg_token_rate;
   wire [NC*16-1:0] cfg_token_depth;
   wire [NC*11-1:0] cfg_apid;
+  wire [NC*144-1:0] hst_conv1_kernels;
+  wire [NC*336-1:0] hst_conv1_thresh;
+  wire [NC*32-1:0] hst_weight_seed;
+  wire [NC-1:0] hst_wcmd_write;
+  wire [NC-1:0] hst_wcmd_read;
+  wire [NC-1:0] hst_wcmd_fill;
+  wire [NC*6-1:0] hst_wrow;
+  wire [NC*ROW_BITS-1:0] hst_wdata;
   wire [63:0] cfg_slot_table;
   wire [15:0] cfg_scrub_interval;
   wire cfg_scrub_en;
@@ -168,6 +227,15 @@ module tb;
   logic [NC-1:0] ing_pix_accepted = '0;
   logic [NC-1:0] enc_overrun = '0;
   logic [NC-1:0] enc_busy = '0;
+  logic [NC-1:0] enc_wread_done = '0;
+  logic [NC*ROW_BITS-1:0] enc_wread_data = '0;
+  logic [NC-1:0] enc_wread_error = '0;
+  logic [NC-1:0] enc_weight_busy = '1;
+  logic [NC-1:0] enc_weight_error = '0;
+  logic [NC-1:0] enc_wcorrected_evt = '0;
+  logic [NC-1:0] enc_wuncorr_evt = '0;
+  logic [NC-1:0] enc_parity_evt = '0;
+  logic [NC-1:0] enc_tmr_fix = '0;
   logic [NC-1:0] lrn_active_half = '0;
   logic [NC-1:0] lrn_shadow_on = '0;
   logic [NC-1:0] lrn_busy = '0;
@@ -263,7 +331,6 @@ module tb;
       .cfg_fill             (cfg_fill),
       .cfg_dead_table       (cfg_dead_table),
       .cfg_frame_cfg        (cfg_frame_cfg),
-      .cfg_proj_seed        (cfg_proj_seed),
       .cfg_hash_seed        (cfg_hash_seed),
       .cfg_bands            (cfg_bands),
       .cfg_kcode            (cfg_kcode),
@@ -272,6 +339,14 @@ module tb;
       .cfg_token_rate       (cfg_token_rate),
       .cfg_token_depth      (cfg_token_depth),
       .cfg_apid             (cfg_apid),
+      .hst_conv1_kernels    (hst_conv1_kernels),
+      .hst_conv1_thresh     (hst_conv1_thresh),
+      .hst_weight_seed      (hst_weight_seed),
+      .hst_wcmd_write       (hst_wcmd_write),
+      .hst_wcmd_read        (hst_wcmd_read),
+      .hst_wcmd_fill        (hst_wcmd_fill),
+      .hst_wrow             (hst_wrow),
+      .hst_wdata            (hst_wdata),
       .cfg_slot_table       (cfg_slot_table),
       .cfg_scrub_interval   (cfg_scrub_interval),
       .cfg_scrub_en         (cfg_scrub_en),
@@ -285,6 +360,15 @@ module tb;
       .ing_pix_accepted     (ing_pix_accepted),
       .enc_overrun          (enc_overrun),
       .enc_busy             (enc_busy),
+      .enc_wread_done       (enc_wread_done),
+      .enc_wread_data       (enc_wread_data),
+      .enc_wread_error      (enc_wread_error),
+      .enc_weight_busy      (enc_weight_busy),
+      .enc_weight_error     (enc_weight_error),
+      .enc_wcorrected_evt   (enc_wcorrected_evt),
+      .enc_wuncorr_evt      (enc_wuncorr_evt),
+      .enc_parity_evt       (enc_parity_evt),
+      .enc_tmr_fix          (enc_tmr_fix),
       .lrn_active_half      (lrn_active_half),
       .lrn_shadow_on        (lrn_shadow_on),
       .lrn_busy             (lrn_busy),
@@ -325,13 +409,13 @@ module tb;
 
   task automatic fail(input string reason);
     errors++;
-    if (errors <= 20) $display("tb_host: %0t %s", $time, reason);
+    if (errors <= 20) $display("%s: %0t %s", TB_NAME, $time, reason);
   endtask
 
   always @(posedge clk) begin
     cycles++;
     if (cycles > CYCLE_LIMIT) begin
-      $display("FAIL tb_host: cycle watchdog after %0d cycles", cycles);
+      $display("FAIL %s: cycle watchdog after %0d cycles", TB_NAME, cycles);
       $fatal(1);
     end
   end
@@ -346,8 +430,8 @@ module tb;
   logic [63:0] m_slot_table;
   logic [15:0] m_scrub_interval;
   logic m_scrub_en;
-  logic [8:0] m_err_en;
-  logic [8:0] m_err_st;
+  logic [NUM_CAUSES-1:0] m_err_en;
+  logic [NUM_CAUSES-1:0] m_err_st;
   logic [7:0] m_evt_en;
   logic [7:0] m_evt_st;
   int m_scrub_corr;
@@ -371,7 +455,6 @@ module tb;
   logic [6:0] m_height[NC];
   logic [4:0] m_base[NC];
   logic [2:0] m_size[NC];
-  logic [31:0] m_proj[NC];
   logic [31:0] m_hash[NC];
   logic [3:0] m_bands[NC];
   logic [2:0] m_k[NC];
@@ -392,8 +475,23 @@ module tb;
   logic m_fire[NC];
   int m_clear_starts[NC];
 
+  // Encoder block
+  logic [17:0] m_kernel[NC][KERNEL_REGS];
+  logic [20:0] m_t1[NC][FILTERS];
+  logic [31:0] m_wseed[NC];
+  logic [5:0] m_wrow[NC];
+  logic [31:0] m_wdata[NC][DATA_REGS];
+  logic m_read_error[NC];
+  logic m_wpend[NC];
+  logic [2:0] m_wcmd[NC];
+  int m_wecc_corr[NC];
+  int m_wecc_unc[NC];
+  int m_parity[NC];
+  int wcmd_pulses[NC];
+  int wcmd_written[NC];
+
   // Causes raised by the AXI side of the testbench, folded in at the next edge
-  logic [8:0] axi_err_set = '0;
+  logic [NUM_CAUSES-1:0] axi_err_set = '0;
   int injected_fixes = 0;
 
   // The TMR cause is set a few cycles after a correction, so a clear of it
@@ -438,7 +536,18 @@ module tb;
       m_height[c] = 7'd16;
       m_size[c] = part_size_reset();
       m_base[c] = c << part_size_reset();
-      m_proj[c] = 32'h5EED_0000 + c;
+      for (int i = 0; i < KERNEL_REGS; i++)
+      m_kernel[c][i] = {KERNEL_RESET[2*i+1], KERNEL_RESET[2*i]};
+      for (int f = 0; f < FILTERS; f++) m_t1[c][f] = '0;
+      m_wseed[c] = WEIGHT_SEED_BASE + c;
+      m_wrow[c]  = '0;
+      for (int i = 0; i < DATA_REGS; i++) m_wdata[c][i] = '0;
+      m_read_error[c] = 1'b0;
+      m_wpend[c] = 1'b0;
+      m_wcmd[c] = '0;
+      m_wecc_corr[c] = 0;
+      m_wecc_unc[c] = 0;
+      m_parity[c] = 0;
       m_hash[c] = 32'h4A5B_0000 + c;
       m_bands[c] = 4'd8;
       m_k[c] = 3'd4;
@@ -470,6 +579,15 @@ module tb;
 
   function automatic bit m_blocked(input int c);
     return m_enable[c] | m_busy(c);
+  endfunction
+
+  // From the edge that ends a command write until the command is done
+  function automatic bit m_weight_busy(input int c);
+    return enc_weight_busy[c] | m_wpend[c];
+  endfunction
+
+  function automatic bit m_enc_locked(input int c);
+    return m_blocked(c) | m_weight_busy(c);
   endfunction
 
   function automatic bit m_part_ok(input int c);
@@ -506,7 +624,7 @@ module tb;
   endfunction
 
   function automatic bit is_locked(input logic [7:0] off);
-    return off == O_FRAME || off == O_PART || off == O_PROJ || off == O_HASH || off == O_HCFG ||
+    return off == O_FRAME || off == O_PART || off == O_HASH || off == O_HCFG ||
         off == O_PIXEL || off == O_APID || (off >= O_DEAD && off < O_COUNTERS);
   endfunction
 
@@ -576,13 +694,26 @@ module tb;
       if (off == A_SLOT1[7:0]) return !slot_table_legal({data, m_slot_next});
       return off == A_SCRUB[7:0] && data[15:0] < 16'd8;
     end
+    if (blk >= ENC_BASE[11:8]) begin
+      c = blk - ENC_BASE[11:8];
+      if (c >= NC || off > EO_ERRORS) return 0;
+      if (off == EO_CMD && $countones(data[2:0]) > 1) return 1;
+      return m_enc_locked(c);
+    end
     if (blk > NC) return 0;
     c = blk - 1;
     if (is_locked(off) && m_blocked(c)) return 1;
     case (off)
       O_CTRL: begin
         if (data[15:8] == 8'd1) return 1;
-        if (data[0] && !m_enable[c] && (!m_init_done || m_busy(c) || m_part_fault(c))) return 1;
+        if (data[0] && !m_enable[c] && (!m_init_done || m_busy(
+                c
+            ) || m_weight_busy(
+                c
+            ) || m_part_fault(
+                c
+            )))
+          return 1;
         if (data[4] && (m_blocked(c) || data[0] || m_part_fault(c))) return 1;
       end
       O_FRAME: if (data[6:0] < 1 || data[6:0] > 64 || data[22:16] < 1 || data[22:16] > 64) return 1;
@@ -598,7 +729,7 @@ module tb;
   endfunction
 
   // Write effects, applied at the edge that ends the access phase
-  logic [8:0] edge_err_clr;
+  logic [NUM_CAUSES-1:0] edge_err_clr;
   logic [7:0] edge_evt_clr;
   logic edge_swap_set[NC];
   logic edge_degraded_clr[NC];
@@ -618,12 +749,32 @@ module tb;
           m_scrub_interval = data[15:0];
           m_scrub_en = data[16];
         end
-        A_ERR_ST[7:0]: edge_err_clr = data[8:0];
-        A_ERR_EN[7:0]: m_err_en = data[8:0];
+        A_ERR_ST[7:0]: edge_err_clr = data[NUM_CAUSES-1:0];
+        A_ERR_EN[7:0]: m_err_en = data[NUM_CAUSES-1:0];
         A_EVT_ST[7:0]: edge_evt_clr = data[7:0];
         A_EVT_EN[7:0]: m_evt_en = data[7:0];
         default: ;
       endcase
+      return;
+    end
+    if (blk >= ENC_BASE[11:8]) begin
+      c = blk - ENC_BASE[11:8];
+      if (c >= NC) return;
+      if (off >= EO_KERNEL && off < EO_THRESH) begin
+        m_kernel[c][(off-EO_KERNEL)/4] = {data[24:16], data[8:0]};
+      end else if (off >= EO_THRESH && off < EO_SEED) begin
+        m_t1[c][(off-EO_THRESH)/4] = data[20:0];
+      end else if (off == EO_SEED) begin
+        m_wseed[c] = data;
+      end else if (off == EO_ROW) begin
+        m_wrow[c] = data[5:0];
+      end else if (off >= EO_DATA && off < EO_CMD) begin
+        m_wdata[c][(off-EO_DATA)/4] = (off == EO_DATA + 16) ? data & 32'h00FF_FFFF : data;
+      end else if (off == EO_CMD && data[2:0] != 3'b000) begin
+        m_wcmd[c]  = data[2:0];
+        m_wpend[c] = 1'b1;
+        wcmd_written[c]++;
+      end
       return;
     end
     if (blk > NC) return;
@@ -654,7 +805,6 @@ module tb;
         m_base[c] = data[4:0];
         m_size[c] = data[10:8];
       end
-      O_PROJ: m_proj[c] = data;
       O_HASH: m_hash[c] = data;
       O_HCFG: begin
         m_bands[c] = data[3:0];
@@ -717,6 +867,24 @@ module tb;
       endcase
       return value;
     end
+    if (blk >= ENC_BASE[11:8]) begin
+      c = blk - ENC_BASE[11:8];
+      if (c >= NC) return '0;
+      if (off >= EO_KERNEL && off < EO_THRESH) begin
+        logic [17:0] k = m_kernel[c][(off-EO_KERNEL)/4];
+        return {7'd0, k[17:9], 7'd0, k[8:0]};
+      end
+      if (off >= EO_THRESH && off < EO_SEED) return {11'd0, m_t1[c][(off-EO_THRESH)/4]};
+      if (off >= EO_DATA && off < EO_CMD) return m_wdata[c][(off-EO_DATA)/4];
+      case (off)
+        EO_SEED: return m_wseed[c];
+        EO_ROW: return {26'd0, m_wrow[c]};
+        EO_WSTATUS: return {30'd0, m_read_error[c], enc_weight_error[c]};
+        EO_WECC: return {16'(m_wecc_unc[c]), 16'(m_wecc_corr[c])};
+        EO_ERRORS: return {16'd0, 16'(m_parity[c])};
+        default: return '0;
+      endcase
+    end
     if (blk > NC) return '0;
     c = blk - 1;
     if (off >= O_DEAD && off < O_COUNTERS) return m_dead[c][(off-O_DEAD)/4];
@@ -729,7 +897,8 @@ module tb;
       value = {16'd0, m_period[c], 3'd0, 1'b0, m_swap[c], m_aging[c], m_learn[c], m_enable[c]};
       O_STATUS:
       value = {
-        24'd0,
+        23'd0,
+        m_weight_busy(c),
         m_swap[c] | lrn_swap_pending[c],
         lrn_shadow_on[c],
         m_clear_pend[c] | scb_clear_busy[c],
@@ -741,7 +910,6 @@ module tb;
       };
       O_FRAME: value = {9'd0, m_height[c], 9'd0, m_width[c]};
       O_PART: value = {21'd0, m_size[c], 3'd0, m_base[c]};
-      O_PROJ: value = m_proj[c];
       O_HASH: value = m_hash[c];
       O_HCFG: value = {21'd0, m_k[c], 4'd0, m_bands[c]};
       O_PIXEL: value = {4'd0, m_fill[c], 4'd0, m_sat[c]};
@@ -847,6 +1015,10 @@ module tb;
     return 12'h100 + 12'(c) * 12'h100 + 12'(off);
   endfunction
 
+  function automatic logic [11:0] enc_addr(input int c, input logic [7:0] off);
+    return ENC_BASE + 12'(c) * 12'h100 + 12'(off);
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Model update at every rising edge
 
@@ -854,7 +1026,7 @@ module tb;
     if (!rst_n) begin
       model_reset();
     end else begin
-      logic [8:0] err_set;
+      logic [NUM_CAUSES-1:0] err_set;
       logic [7:0] evt_set;
       logic fire_now[NC];
       int fixes;
@@ -868,6 +1040,7 @@ module tb;
         edge_swap_set[c] = 1'b0;
         edge_degraded_clr[c] = 1'b0;
         fire_now[c] = m_fire[c];
+        m_wcmd[c] = '0;
       end
 
       // Read value captured in the setup phase
@@ -894,10 +1067,23 @@ module tb;
         if (clear_part_refusal(apb_paddr, apb_pwdata)) clear_part_refusals++;
       end
 
-      // A clear stays pending until the clear engine reports busy
+      // A clear stays pending until the clear engine reports busy, and a
+      // weight command until the weight memory does
       for (int c = 0; c < NC; c++) begin
         m_clear_start[c] = 1'b0;
         if (scb_clear_busy[c]) m_clear_pend[c] = 1'b0;
+        if (enc_weight_busy[c]) m_wpend[c] = 1'b0;
+      end
+
+      // A READ result replaces the staged row
+      for (int c = 0; c < NC; c++) begin
+        if (enc_wread_done[c]) begin
+          for (int i = 0; i < DATA_REGS; i++) begin
+            m_wdata[c][i] = (i == DATA_REGS - 1) ? {8'd0, enc_wread_data[c*ROW_BITS+32*i+:24]} :
+                enc_wread_data[c*ROW_BITS+32*i+:32];
+          end
+          m_read_error[c] = enc_wread_error[c];
+        end
       end
       if (apb_access_flag && apb_pwrite && !m_wr_refused) m_write(apb_paddr, apb_pwdata);
 
@@ -941,6 +1127,13 @@ module tb;
         if (lrn_lookup_unc_cnt[c*4+:4] != 0 || lrn_insert_unc_cnt[c*4+:4] != 0) begin
           err_set[E_UNCORRECTABLE] = 1'b1;
         end
+        if (enc_wcorrected_evt[c]) begin
+          m_wecc_corr[c] = sat16(m_wecc_corr[c] + 1);
+          err_set[E_CORRECTED] = 1'b1;
+        end
+        if (enc_wuncorr_evt[c]) m_wecc_unc[c] = sat16(m_wecc_unc[c] + 1);
+        if (enc_parity_evt[c]) m_parity[c] = sat16(m_parity[c] + 1);
+        if (enc_wuncorr_evt[c] || enc_parity_evt[c]) err_set[E_ENCODER] = 1'b1;
         if (lrn_swap[c]) m_cnt[c][C_AGING][0]++;
         if (lrn_swap_deferred[c]) m_cnt[c][C_AGING][1]++;
         if (sco_trigger_rise[c]) evt_set[c] = 1'b1;
@@ -969,7 +1162,8 @@ module tb;
         err_set[E_UNCORRECTABLE] = 1'b1;
       end
       if (scb_pass_done) m_scrub_passes = sat16(m_scrub_passes + 1);
-      fixes = $countones(lrn_tmr_fix) + $countones(sco_tmr_fix) + injected_fixes;
+      fixes = $countones(lrn_tmr_fix) + $countones(sco_tmr_fix) + $countones(enc_tmr_fix) +
+          injected_fixes;
       injected_fixes = 0;
       if (fixes != 0) begin
         m_tmr_fixes = sat16(m_tmr_fixes + fixes);
@@ -1004,6 +1198,11 @@ module tb;
   int cfg_mismatches = 0;
   int clear_pulses[NC];
 
+  // Staged row as the weight memory sees it
+  function automatic logic [ROW_BITS-1:0] m_row(input int c);
+    return {m_wdata[c][4][23:0], m_wdata[c][3], m_wdata[c][2], m_wdata[c][1], m_wdata[c][0]};
+  endfunction
+
   task automatic cfg_fail(input string what);
     cfg_mismatches++;
     if (cfg_mismatches <= 10) fail($sformatf("output %s differs from the model", what));
@@ -1032,7 +1231,6 @@ module tb;
         end
         if (cfg_frame_cfg[c*FCFG_W+:FCFG_W] !== m_fcfg(c))
           cfg_fail($sformatf("cfg_frame_cfg[%0d]", c));
-        if (cfg_proj_seed[c*32+:32] !== m_proj[c]) cfg_fail($sformatf("cfg_proj_seed[%0d]", c));
         if (cfg_hash_seed[c*32+:32] !== m_hash[c]) cfg_fail($sformatf("cfg_hash_seed[%0d]", c));
         if (cfg_bands[c*4+:4] !== m_bands[c]) cfg_fail($sformatf("cfg_bands[%0d]", c));
         if (cfg_kcode[c*2+:2] !== 2'(m_k[c] - 1)) cfg_fail($sformatf("cfg_kcode[%0d]", c));
@@ -1046,6 +1244,24 @@ module tb;
         if (hst_clear_start[c] !== m_clear_start[c]) cfg_fail($sformatf("hst_clear_start[%0d]", c));
         if (hst_wdg_fire[c] !== m_fire[c]) cfg_fail($sformatf("hst_wdg_fire[%0d]", c));
         if (hst_clear_start[c]) clear_pulses[c]++;
+        for (int i = 0; i < KERNEL_REGS; i++) begin
+          if (hst_conv1_kernels[c*144+i*18+:18] !== m_kernel[c][i]) begin
+            cfg_fail($sformatf("hst_conv1_kernels[%0d] filters %0d, %0d", c, 2 * i, 2 * i + 1));
+          end
+        end
+        for (int f = 0; f < FILTERS; f++) begin
+          if (hst_conv1_thresh[c*336+f*21+:21] !== m_t1[c][f]) begin
+            cfg_fail($sformatf("hst_conv1_thresh[%0d] filter %0d", c, f));
+          end
+        end
+        if (hst_weight_seed[c*32+:32] !== m_wseed[c])
+          cfg_fail($sformatf("hst_weight_seed[%0d]", c));
+        if (hst_wrow[c*6+:6] !== m_wrow[c]) cfg_fail($sformatf("hst_wrow[%0d]", c));
+        if (hst_wdata[c*ROW_BITS+:ROW_BITS] !== m_row(c)) cfg_fail($sformatf("hst_wdata[%0d]", c));
+        if ({hst_wcmd_fill[c], hst_wcmd_read[c], hst_wcmd_write[c]} !== m_wcmd[c]) begin
+          cfg_fail($sformatf("weight command pulses [%0d]", c));
+        end
+        if (hst_wcmd_fill[c] | hst_wcmd_read[c] | hst_wcmd_write[c]) wcmd_pulses[c]++;
       end
     end else if (!rst_n_seen) begin
       if (apb_pready !== 1'b0 || irq_error !== 1'b0 || irq_event !== 1'b0)
@@ -1101,6 +1317,66 @@ module tb;
   end
 
   // ---------------------------------------------------------------------------
+  // Weight memory stand-in: the fill from the first cycle out of reset, and
+  // each command after its pulse, with a short random start delay that the
+  // host must cover. A READ returns its row in the last busy cycle.
+  int wt_delay[NC];
+  int wt_left[NC];
+  logic [2:0] wt_cmd[NC];
+  int wt_hold[NC];
+  int wt_extend[NC];
+  int wt_reads_done = 0;
+  int wt_read_errors = 0;
+
+  always @(negedge clk) begin
+    for (int c = 0; c < NC; c++) begin
+      enc_wread_done[c] = 1'b0;
+      if (!rst_n) begin
+        wt_delay[c] = 0;
+        wt_left[c] = $urandom_range(30, FILL_MAX_CYCLES);
+        wt_cmd[c] = 3'b100;
+        wt_hold[c] = 0;
+        wt_extend[c] = 0;
+        enc_weight_busy[c] = 1'b1;
+      end else begin
+        if (hst_wcmd_write[c] || hst_wcmd_read[c] || hst_wcmd_fill[c]) begin
+          if (enc_weight_busy[c] || wt_left[c] > 0)
+            fail($sformatf("command to busy channel %0d", c));
+          wt_cmd[c] = {hst_wcmd_fill[c], hst_wcmd_read[c], hst_wcmd_write[c]};
+          wt_delay[c] = $urandom_range(0, 2);
+          wt_left[c] = hst_wcmd_fill[c] ? $urandom_range(1, FILL_MAX_CYCLES - 2) :
+              $urandom_range(1, CMD_MAX_CYCLES - 2);
+          wt_left[c] += wt_extend[c];
+          wt_extend[c] = 0;
+        end
+        if (wt_delay[c] > 0) begin
+          wt_delay[c]--;
+          enc_weight_busy[c] = 1'b0;
+        end else if (wt_left[c] > 0) begin
+          enc_weight_busy[c] = 1'b1;
+          wt_left[c]--;
+          if (wt_left[c] == 0 && wt_cmd[c] == 3'b010) begin
+            enc_wread_done[c] = 1'b1;
+            for (int i = 0; i < ROW_BITS; i += 32) enc_wread_data[c*ROW_BITS+i+:32] = $urandom;
+            enc_wread_error[c] = chance(30);
+            wt_reads_done++;
+            if (enc_wread_error[c]) wt_read_errors++;
+          end
+        end else begin
+          enc_weight_busy[c] = wt_hold[c] > 0;
+          if (wt_hold[c] > 0) wt_hold[c]--;
+        end
+      end
+    end
+  end
+
+  task automatic wait_weight_idle();
+    for (int c = 0; c < NC; c++) begin
+      while (enc_weight_busy[c] || m_wpend[c] || wt_left[c] > 0 || wt_delay[c] > 0) @(negedge clk);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Unit event stimulus
   int ev_mode = 0;  // 0 directed, 1 random, 2 saturate
   int ev_density = 20;
@@ -1121,6 +1397,10 @@ module tb;
     lrn_swap = '0;
     lrn_swap_deferred = '0;
     lrn_tmr_fix = '0;
+    enc_wcorrected_evt = '0;
+    enc_wuncorr_evt = '0;
+    enc_parity_evt = '0;
+    enc_tmr_fix = '0;
     sco_tile = '0;
     sco_trigger_rise = '0;
     sco_tmr_fix = '0;
@@ -1150,6 +1430,11 @@ module tb;
         lrn_swap[c] = chance(ev_density);
         lrn_swap_deferred[c] = chance(ev_density);
         lrn_tmr_fix[c] = chance(ev_density / 4);
+        enc_wcorrected_evt[c] = chance(ev_density);
+        enc_wuncorr_evt[c] = chance(ev_density);
+        enc_parity_evt[c] = chance(ev_density);
+        enc_tmr_fix[c] = chance(ev_density / 4);
+        if (chance(10)) enc_weight_error[c] = ~enc_weight_error[c];
         sco_tile[c] = chance(ev_density);
         sco_trigger_rise[c] = chance(ev_density / 2);
         sco_tmr_fix[c] = chance(ev_density / 4);
@@ -1188,6 +1473,10 @@ module tb;
         lrn_swap[c] = 1'b1;
         lrn_swap_deferred[c] = 1'b1;
         lrn_tmr_fix[c] = 1'b1;
+        enc_wcorrected_evt[c] = 1'b1;
+        enc_wuncorr_evt[c] = 1'b1;
+        enc_parity_evt[c] = 1'b1;
+        enc_tmr_fix[c] = 1'b1;
         sco_tile[c] = 1'b1;
         sco_tmr_fix[c] = 1'b1;
         tlm_packet_sent[c] = 1'b1;
@@ -1621,6 +1910,9 @@ module tb;
   task automatic read_all_registers(input bit full_space);
     int top = full_space ? 12'hFFC : (12'h100 * (NC + 2)) - 4;
     for (int a = 0; a <= top; a += 4) apb_check(12'(a));
+    if (!full_space) begin
+      for (int a = ENC_BASE; a < ENC_BASE + 12'h100 * (NC + 1); a += 4) apb_check(12'(a));
+    end
     for (int i = 0; i < 8; i++) apb_check(12'($urandom_range(0, 12'hFFF) | 1));
   endtask
 
@@ -1739,11 +2031,10 @@ module tb;
     return v;
   endfunction
 
-  localparam int NUM_RW_OFFSETS = 15;
+  localparam int NUM_RW_OFFSETS = 14;
   localparam logic [7:0] RW_OFFSETS[NUM_RW_OFFSETS] = '{
       O_FRAME,
       O_PART,
-      O_PROJ,
       O_HASH,
       O_HCFG,
       O_PIXEL,
@@ -1816,13 +2107,26 @@ module tb;
       logic [11:0] a = $urandom;
       if (a[1:0] == 2'b00 && a[11:8] >= 1 && a[11:8] <= NC && a[7:0] < 8'hB0) a[1:0] = 2'b10;
       if (a[1:0] == 2'b00 && a[11:8] == 0 && a[7:0] <= 8'h40) a[1:0] = 2'b01;
+      if (a[1:0] == 2'b00 && a[11:8] >= ENC_BASE[11:8] && a[11:8] < ENC_BASE[11:8] + NC &&
+          a[7:0] <= EO_ERRORS)
+        a[1:0] = 2'b11;
       apb_write(a, $urandom);
     end
-    for (int c = NC; c < 15; c++) apb_write(ch_addr(c, O_CTRL), 32'h1);
+    for (int c = NC; c < 7; c++) apb_write(ch_addr(c, O_CTRL), 32'h1);
+    for (int c = NC; c < 8; c++) begin
+      apb_write(enc_addr(c, EO_SEED), $urandom);
+      apb_write(enc_addr(c, EO_CMD), 32'h7);
+      apb_write(enc_addr(c, EO_CMD), 32'h1);
+      apb_check(enc_addr(c, EO_SEED));
+    end
     apb_write(12'h0C, $urandom);
     apb_write(12'h1C, $urandom);
     apb_write(ch_addr(0, 8'h3C), $urandom);
     apb_write(ch_addr(0, 8'hB0), $urandom);
+    apb_write(ch_addr(0, O_UNUSED10), $urandom);
+    apb_check(ch_addr(0, O_UNUSED10));
+    apb_write(enc_addr(0, EO_ERRORS + 4), $urandom);
+    apb_write(enc_addr(0, 8'hFC), $urandom);
     apb_write(A_SLOT0 | 12'h2, 32'hDEAD_BEEF);
     apb_write(ch_addr(0, O_FRAME) | 12'h1, 32'h0000_0000);
     read_all_registers(1'b1);
@@ -1977,7 +2281,7 @@ module tb;
     slot_write(SLOT_RESET, 1'b0);
 
     // Channel 0 in slots 8 and 9: refused, CONFIG cause set, low half kept
-    apb_write(A_ERR_ST, 32'h1FF);
+    apb_write(A_ERR_ST, ALL_CAUSES);
     apb_read(A_ERR_ST, rdata);
     if (rdata[E_CONFIG]) fail("CONFIG cause set before the refused table");
     apb_write(A_SLOT0, 32'h1054_3210);
@@ -2107,10 +2411,9 @@ module tb;
         slot_write(t, !slot_table_legal(t));
       end
     end
-    $display(
-        "tb_host: slot tables %0d accepted, %0d refused, alone %0d %0d %0d %0d, pairs mixed %0d",
-        slot_accepted, slot_refused, slot_refused_alone[0], slot_refused_alone[1],
-        slot_refused_alone[2], slot_refused_alone[3], slot_pairs_mixed);
+    $display("%s: slot tables %0d accepted, %0d refused, alone %0d %0d %0d %0d, pairs mixed %0d",
+             TB_NAME, slot_accepted, slot_refused, slot_refused_alone[0], slot_refused_alone[1],
+             slot_refused_alone[2], slot_refused_alone[3], slot_pairs_mixed);
     if (slot_accepted < SLOT_SWEEP / 5 || slot_refused < SLOT_SWEEP / 5) begin
       fail("slot table sweep too one-sided");
     end
@@ -2120,7 +2423,7 @@ module tb;
 
     // Leave a legal table that is not the reset one
     slot_write(SLOT_BASES[3], 1'b0);
-    apb_write(A_ERR_ST, 32'h1FF);
+    apb_write(A_ERR_ST, ALL_CAUSES);
   endtask
 
   // Set the partition of a channel while it is idle
@@ -2168,7 +2471,7 @@ module tb;
     apb_check(A_STATUS);
     lrn_busy[0] = 1'b0;
     mem_ch_busy[0] = 1'b1;
-    apb_write(ch_addr(0, O_PROJ), $urandom, 1'b1);
+    apb_write(ch_addr(0, O_HASH), $urandom, 1'b1);
     apb_write(ch_addr(0, O_CTRL), 32'h1, 1'b1);
     mem_ch_busy[0] = 1'b0;
     enc_busy[0] = 1'b1;
@@ -2286,7 +2589,7 @@ module tb;
     int sweep_starts = 0;
 
     // Channel 0 disabled and idle, the others enabled at their reset partitions
-    apb_write(A_ERR_ST, 32'h1FF);
+    apb_write(A_ERR_ST, ALL_CAUSES);
     set_partition(0, 0, 0);
     clear_write(0, 1'b0);
     apb_read(A_ERR_ST, rdata);
@@ -2399,7 +2702,7 @@ module tb;
     end
     for (int c = 0; c < NC; c++) sweep_starts += m_clear_starts[c];
     sweep_starts -= starts_before;
-    $display("tb_host: clear sweep %0d refused for the partition alone, %0d clears started",
+    $display("%s: clear sweep %0d refused for the partition alone, %0d clears started", TB_NAME,
              clear_part_refusals - refused_before, sweep_starts);
     if (clear_part_refusals - refused_before < CLEAR_SWEEP / 10 || sweep_starts < CLEAR_SWEEP / 10) begin
       fail("clear sweep too one-sided");
@@ -2418,7 +2721,240 @@ module tb;
              "channel %0d: %0d clear starts, expected %0d", c, clear_pulses[c], m_clear_starts[c]));
       end
     end
-    apb_write(A_ERR_ST, 32'h1FF);
+    apb_write(A_ERR_ST, ALL_CAUSES);
+    read_all_registers(1'b0);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Encoder block: every field, refusals, commands, READ results and events
+  localparam logic [31:0] MULTI_COMMANDS[6] = '{
+      32'h3,
+      32'h5,
+      32'h6,
+      32'h7,
+      32'hFFFF_FFFF,
+      32'h8000_0006
+  };
+
+  // A write value for an encoder register, often with the extremes of its
+  // field and bits outside it set
+  function automatic logic [31:0] enc_value(input logic [7:0] off);
+    logic [31:0] v = $urandom;
+    int roll = $urandom_range(0, 5);
+    if (off >= EO_THRESH && off < EO_SEED) begin
+      if (roll == 0) v = 32'h000F_FFFF;
+      if (roll == 1) v = 32'h0010_0000;
+      if (roll == 2) v = 32'hFFFF_FFFF;
+      if (roll == 3) v = 32'h0000_0000;
+    end else if (off < EO_THRESH || off == EO_ROW) begin
+      if (roll == 0) v = 32'hFFFF_FFFF;
+      if (roll == 1) v = 32'h0000_0000;
+    end
+    return v;
+  endfunction
+
+  // Every register of the block written and read back, commands left out
+  task automatic enc_write_all(input int c, input bit refused);
+    for (int off = 0; off <= EO_ERRORS; off += 4) begin
+      if (off != EO_CMD) begin
+        apb_write(enc_addr(c, 8'(off)), enc_value(8'(off)), refused);
+        apb_check(enc_addr(c, 8'(off)));
+      end
+    end
+  endtask
+
+  task automatic enc_check_all(input int c);
+    for (int off = 0; off <= 8'h8C; off += 4) apb_check(enc_addr(c, 8'(off)));
+    apb_check(ch_addr(c, O_STATUS));
+  endtask
+
+  // One command with the weight memory held busy for a while after it, then
+  // the refusals that weight busy brings and the result once it is done
+  task automatic enc_command(input int c, input int command);
+    logic [31:0] rdata;
+    int written = wcmd_written[c];
+    wt_extend[c] = 24;
+    apb_write(enc_addr(c, EO_CMD), 32'(1 << command));
+    if (wcmd_written[c] != written + 1) fail($sformatf("stimulus: command %0d not taken", command));
+
+    // The next access sees WEIGHT_BUSY at once, whatever the weight memory's
+    // start delay
+    apb_read(ch_addr(c, O_STATUS), rdata);
+    if (!rdata[8])
+      fail($sformatf("channel %0d: WEIGHT_BUSY clear right after command %0d", c, command));
+    if (rdata[1]) fail($sformatf("channel %0d: weight busy reads as BUSY", c));
+    apb_write(enc_addr(c, EO_ROW), $urandom, 1'b1);
+    apb_write(enc_addr(c, EO_CMD), 32'(1 << $urandom_range(0, 2)), 1'b1);
+    apb_write(enc_addr(c, EO_DATA + 4 * $urandom_range(0, 4)), $urandom, 1'b1);
+    apb_write(enc_addr(c, EO_CMD), 32'h0, 1'b1);
+    apb_write(ch_addr(c, O_CTRL), 32'h1, 1'b1);
+
+    // Other locked fields and the partition checks ignore weight busy
+    apb_write(ch_addr(c, O_FRAME), legal_value(O_FRAME, c));
+    apb_write(ch_addr(c, O_CTRL), 32'h0000_0206);
+    apb_write(ch_addr(c, O_CTRL), 32'h0);
+    enc_check_all(c);
+    wait_weight_idle();
+    enc_check_all(c);
+  endtask
+
+  task automatic test_encoder_block();
+    logic [31:0] rdata;
+    int reads_before;
+    int last = NC - 1;
+
+    apb_write(A_ERR_ST, ALL_CAUSES);
+    for (int c = 0; c < NC; c++) apb_write(ch_addr(c, O_CTRL), 32'h0);
+    wait_clears();
+    wait_weight_idle();
+
+    // Nothing has written the blocks since reset
+    for (int c = 0; c < NC; c++) begin
+      for (int i = 0; i < KERNEL_REGS; i++) begin
+        apb_read(enc_addr(c, EO_KERNEL + 4 * i), rdata);
+        if (rdata !== {7'd0, KERNEL_RESET[2*i+1], 7'd0, KERNEL_RESET[2*i]}) begin
+          fail($sformatf("channel %0d: CONV1_KERNEL[%0d] reads %h after reset", c, i, rdata));
+        end
+      end
+      apb_read(enc_addr(c, EO_SEED), rdata);
+      if (rdata !== WEIGHT_SEED_BASE + c) fail($sformatf("channel %0d: WEIGHT_SEED %h", c, rdata));
+      enc_check_all(c);
+    end
+
+    // Every field while disabled and idle
+    for (int c = 0; c < NC; c++) repeat (4) enc_write_all(c, 1'b0);
+
+    // Command writes: no bit does nothing, more than one bit is refused
+    for (int c = 0; c < NC; c++) begin
+      int written = wcmd_written[c];
+      apb_write(enc_addr(c, EO_CMD), 32'h0);
+      apb_write(enc_addr(c, EO_CMD), 32'hFFFF_FFF8);
+      apb_check(ch_addr(c, O_STATUS));
+      apb_check(enc_addr(c, EO_CMD));
+      if (wcmd_written[c] != written) fail("stimulus: empty command counted");
+      apb_write(A_ERR_ST, ALL_CAUSES);
+      foreach (MULTI_COMMANDS[i]) apb_write(enc_addr(c, EO_CMD), MULTI_COMMANDS[i], 1'b1);
+      apb_read(A_ERR_ST, rdata);
+      if (!rdata[E_CONFIG]) fail("CONFIG cause not set by a refused command");
+      if (wcmd_written[c] != written) fail("stimulus: refused command counted");
+      apb_write(A_ERR_ST, ALL_CAUSES);
+    end
+
+    // Each command, with the staged row and row number checked on its pulse
+    reads_before = wt_reads_done;
+    for (int c = 0; c < NC; c++) begin
+      for (int n = 0; n < 12; n++) begin
+        apb_write(enc_addr(c, EO_ROW), $urandom);
+        if (chance(50)) apb_write(enc_addr(c, EO_DATA + 4 * $urandom_range(0, 4)), $urandom);
+        enc_command(c, n % 3);
+      end
+    end
+    // READ results with and without an uncorrectable row
+    for (int n = 0; n < 20; n++) begin
+      int c = $urandom_range(0, NC - 1);
+      enc_command(c, 1);
+      apb_write(enc_addr(c, EO_DATA + 4 * $urandom_range(0, 4)), $urandom);
+      apb_check(enc_addr(c, EO_WSTATUS));
+    end
+    if (wt_reads_done - reads_before < 20 || wt_read_errors == 0) fail("too few READ results");
+
+    // Two channels: one weight busy does not lock the other
+    if (NC > 1) begin
+      wt_hold[last] = 40;
+      apb_write(enc_addr(0, EO_SEED), $urandom);
+      apb_write(enc_addr(last, EO_SEED), $urandom, 1'b1);
+      set_partition(0, m_base[last], 0);
+      apb_write(ch_addr(0, O_CTRL), 32'h1);
+      apb_write(ch_addr(0, O_CTRL), 32'h0);
+      set_partition(0, 0, 0);
+      wait_weight_idle();
+    end
+
+    // Refused while enabled, while busy from each source and while weight busy
+    for (int c = 0; c < NC; c++) begin
+      apb_write(ch_addr(c, O_CTRL), 32'h1);
+      enc_write_all(c, 1'b1);
+      apb_write(enc_addr(c, EO_CMD), 32'(1 << $urandom_range(0, 2)), 1'b1);
+      apb_write(enc_addr(c, EO_CMD), 32'h0, 1'b1);
+      apb_write(enc_addr(c, 8'h8C), $urandom);
+      apb_write(ch_addr(c, O_CTRL), 32'h0);
+      for (int source = 0; source < 5; source++) begin
+        @(negedge clk);
+        case (source)
+          0: lrn_busy[c] = 1'b1;
+          1: mem_ch_busy[c] = 1'b1;
+          2: enc_busy[c] = 1'b1;
+          3: wt_hold[c] = 30;
+          default: begin
+            clear_len_min = 30;
+            apb_write(ch_addr(c, O_CTRL), 32'h10);
+          end
+        endcase
+        repeat (2) @(negedge clk);
+        if (!m_enc_locked(c)) fail($sformatf("stimulus: channel %0d not locked", c));
+        apb_write(enc_addr(c, EO_KERNEL + 4 * $urandom_range(0, 7)), $urandom, 1'b1);
+        apb_write(enc_addr(c, EO_THRESH + 4 * $urandom_range(0, 15)), $urandom, 1'b1);
+        apb_write(enc_addr(c, EO_DATA + 4 * $urandom_range(0, 4)), $urandom, 1'b1);
+        apb_write(enc_addr(c, EO_CMD), 32'(1 << $urandom_range(0, 2)), 1'b1);
+        apb_write(enc_addr(c, EO_WECC), $urandom, 1'b1);
+        apb_check(ch_addr(c, O_STATUS));
+        lrn_busy[c] = 1'b0;
+        mem_ch_busy[c] = 1'b0;
+        enc_busy[c] = 1'b0;
+        wait_clears();
+        wait_weight_idle();
+        clear_len_min = 4;
+      end
+      enc_write_all(c, 1'b0);
+    end
+
+    // Events: counters, causes and the error level
+    for (int c = 0; c < NC; c++) begin
+      for (int kind = 0; kind < 3; kind++) begin
+        apb_write(A_ERR_ST, ALL_CAUSES);
+        @(negedge clk);
+        case (kind)
+          0: enc_wcorrected_evt[c] = 1'b1;
+          1: enc_wuncorr_evt[c] = 1'b1;
+          default: enc_parity_evt[c] = 1'b1;
+        endcase
+        repeat ($urandom_range(1, 3)) @(negedge clk);
+        events_quiet();
+        wait_quiet();
+        apb_read(A_ERR_ST, rdata);
+        if (rdata[E_CORRECTED] !== (kind == 0) || rdata[E_ENCODER] !== (kind != 0)) begin
+          fail($sformatf("channel %0d: event %0d set causes %h", c, kind, rdata));
+        end
+        apb_check(enc_addr(c, EO_WECC));
+        apb_check(enc_addr(c, EO_ERRORS));
+      end
+      @(negedge clk);
+      enc_weight_error[c] = 1'b1;
+      apb_check(enc_addr(c, EO_WSTATUS));
+      enc_weight_error[c] = 1'b0;
+      apb_check(enc_addr(c, EO_WSTATUS));
+    end
+    apb_write(A_ERR_EN, 32'(1 << E_ENCODER));
+    check_irq("encoder cause enabled");
+    apb_write(A_ERR_ST, ALL_CAUSES);
+    check_irq("encoder cause cleared");
+    apb_write(A_ERR_EN, 32'h0);
+
+    $display("%s: %0d weight commands, %0d READ results (%0d uncorrectable)", TB_NAME,
+             wcmd_pulses.sum(), wt_reads_done, wt_read_errors);
+    for (int c = 0; c < NC; c++) begin
+      if (wcmd_pulses[c] != wcmd_written[c]) begin
+        fail($sformatf(
+             "channel %0d: %0d command pulses, %0d commands accepted",
+             c,
+             wcmd_pulses[c],
+             wcmd_written[c]
+             ));
+      end
+    end
+
+    // Back to channel 0 disabled at unit 0 and the others enabled
+    for (int c = 1; c < NC; c++) apb_write(ch_addr(c, O_CTRL), 32'h1);
     read_all_registers(1'b0);
   endtask
 
@@ -2444,6 +2980,8 @@ module tb;
   wire [7:0] sm_rd_offset;
   logic [SMALL_CHANNELS-1:0] sm_enable = '0;
   logic [SMALL_CHANNELS-1:0] sm_busy = '0;
+  logic [SMALL_CHANNELS-1:0] sm_weight_busy = '0;
+  wire [SMALL_CHANNELS-1:0] sm_enc_wr_en;
   logic [SMALL_CHANNELS*5-1:0] sm_part_base = '0;
   logic [SMALL_CHANNELS*3-1:0] sm_part_size = '0;
   logic sm_init_done_in = 1'b1;
@@ -2473,11 +3011,15 @@ module tb;
       .hst_wr_data          (sm_wr_data),
       .hst_rd_offset        (sm_rd_offset),
       .hst_ch_rd_data       ('0),
+      .hst_enc_wr_en        (sm_enc_wr_en),
+      .hst_enc_rd_data      ('0),
       .cfg_enable           (sm_enable),
       .hst_busy             (sm_busy),
+      .hst_weight_busy      (sm_weight_busy),
       .cfg_part_base        (sm_part_base),
       .cfg_part_size        (sm_part_size),
       .hst_ch_tmr_fix_cnt   ('0),
+      .hst_enc_tmr_fix_cnt  ('0),
       .ing_err_valid        ('0),
       .enc_overrun          ('0),
       .hst_wdg_fire         ('0),
@@ -2497,6 +3039,10 @@ module tb;
       .hst_axi_uncorrectable(1'b0),
       .hst_axi_wr_error     (1'b0),
       .hst_axi_rd_error     (1'b0),
+      .enc_wcorrected_evt   ('0),
+      .enc_wuncorr_evt      ('0),
+      .enc_parity_evt       ('0),
+      .enc_tmr_fix          ('0),
       .lrn_tmr_fix          ('0),
       .sco_tmr_fix          ('0),
       .cfg_slot_table       (sm_slot_table),
@@ -2532,6 +3078,27 @@ module tb;
     slverr  = sm_pslverr;
     written = sm_ch_wr_en[target];
     if (sm_ch_wr_en & ~(SMALL_CHANNELS'(1) << target)) fail("small depth: other channel written");
+    @(negedge clk);
+    sm_psel = 1'b0;
+    sm_penable = 1'b0;
+    @(negedge clk);
+  endtask
+
+  // One write at any address, with the encoder block write strobe it raised
+  task automatic small_write(input logic [11:0] addr, input logic [31:0] value, output bit slverr,
+                             output bit written);
+    sm_psel = 1'b1;
+    sm_penable = 1'b0;
+    sm_pwrite = 1'b1;
+    sm_paddr = addr;
+    sm_pwdata = value;
+    @(negedge clk);
+    sm_penable = 1'b1;
+    #1;
+    if (!sm_pready) fail("small depth: PREADY low in the access phase");
+    slverr  = sm_pslverr;
+    written = |sm_enc_wr_en;
+    if (sm_ch_wr_en != '0) fail("small depth: channel block written by an encoder write");
     @(negedge clk);
     sm_psel = 1'b0;
     sm_penable = 1'b0;
@@ -2609,9 +3176,46 @@ module tb;
     if (!slverr || written) fail("small depth: CLEAR accepted at unit 8");
     past_only++;
 
-    $display(
-        "tb_host: small depth %0d refused, %0d accepted, misaligned %0d, past %0d, overlap %0d",
-        refused, accepted, misaligned_only, past_only, overlap_only);
+    // Weight busy refuses the channel's own ENABLE and encoder writes, and
+    // neither its CLEAR nor the partition checks of the other channel
+    sm_part_base   = {5'd0, 5'd0};
+    sm_part_size   = {3'd2, 3'd2};
+    sm_weight_busy = 2'b01;
+    small_ctrl_write(0, 32'h1, slverr, written);
+    if (!slverr || written) fail("small depth: ENABLE accepted while weight busy");
+    small_ctrl_write(0, 32'h10, slverr, written);
+    if (slverr || !written) fail("small depth: CLEAR refused while weight busy");
+    small_ctrl_write(1, 32'h1, slverr, written);
+    if (slverr || !written) fail("small depth: other channel's weight busy refused ENABLE");
+    for (int state = 0; state < 16; state++) begin
+      for (int target = 0; target < SMALL_CHANNELS; target++) begin
+        bit locked;
+        sm_enable = state[1:0];
+        sm_busy = state[3:2];
+        sm_weight_busy = ~state[1:0];
+        locked = sm_enable[target] | sm_busy[target] | sm_weight_busy[target];
+        small_write(ENC_BASE + 12'h100 * target + 12'(EO_SEED), $urandom, slverr, written);
+        if (slverr !== locked || written === locked) begin
+          fail($sformatf(
+               "small depth: encoder write of channel %0d in state %0d: PSLVERR %b, written %b",
+               target,
+               state,
+               slverr,
+               written
+               ));
+        end
+        small_write(ENC_BASE + 12'h100 * target + 12'h8C, $urandom, slverr, written);
+        if (slverr) fail("small depth: write of an unused encoder offset refused");
+      end
+    end
+    small_write(ENC_BASE + 12'h200 + 12'(EO_SEED), $urandom, slverr, written);
+    if (slverr || written) fail("small depth: absent encoder block written or refused");
+    sm_enable = '0;
+    sm_busy = '0;
+    sm_weight_busy = '0;
+
+    $display("%s: small depth %0d refused, %0d accepted, misaligned %0d, past %0d, overlap %0d",
+             TB_NAME, refused, accepted, misaligned_only, past_only, overlap_only);
     if (misaligned_only == 0 || past_only < 2 || overlap_only == 0 || accepted == 0) begin
       fail("small depth: a refusal cause not reached");
     end
@@ -2630,6 +3234,7 @@ module tb;
       E_CONFIG: ;
       E_AXI: ;
       E_DROP: tlm_bp_drop[NC-1] = 1'b1;
+      E_ENCODER: enc_parity_evt[NC-1] = 1'b1;
       default: ;
     endcase
     @(negedge clk);
@@ -2649,14 +3254,14 @@ module tb;
   endtask
 
   task automatic test_interrupts();
-    apb_write(A_ERR_ST, 32'h1FF);
+    apb_write(A_ERR_ST, ALL_CAUSES);
     apb_write(A_EVT_ST, 32'hFF);
     apb_write(A_ERR_EN, 32'h0);
     apb_write(A_EVT_EN, 32'h0);
     wait_quiet();
     apb_check(A_ERR_ST);
     check_irq("all clear");
-    for (int cause = 0; cause < 9; cause++) begin
+    for (int cause = 0; cause < NUM_CAUSES; cause++) begin
       raise_cause(cause);
       wait_quiet();
       apb_check(A_ERR_ST);
@@ -2664,10 +3269,10 @@ module tb;
       check_irq($sformatf("cause %0d, no enable", cause));
       apb_write(A_ERR_EN, 32'(1 << cause));
       check_irq($sformatf("cause %0d, enabled", cause));
-      apb_write(A_ERR_EN, 32'h1FF & ~(1 << cause));
+      apb_write(A_ERR_EN, ALL_CAUSES & ~(1 << cause));
       check_irq($sformatf("cause %0d, others enabled", cause));
-      apb_write(A_ERR_EN, 32'h1FF);
-      apb_write(A_ERR_ST, 32'h1FF & ~(1 << cause));
+      apb_write(A_ERR_EN, ALL_CAUSES);
+      apb_write(A_ERR_ST, ALL_CAUSES & ~(1 << cause));
       apb_check(A_ERR_ST);
       check_irq($sformatf("cause %0d, others cleared", cause));
       apb_write(A_ERR_ST, 32'(1 << cause));
@@ -2707,10 +3312,10 @@ module tb;
     end
 
     // A new cause in the cycle of its clear stays set
-    apb_write(A_ERR_EN, 32'h1FF);
+    apb_write(A_ERR_EN, ALL_CAUSES);
     @(negedge clk);
     fork
-      apb_write(A_ERR_ST, 32'h1FF);
+      apb_write(A_ERR_ST, ALL_CAUSES);
       begin
         @(negedge clk);
         ing_err_valid[0] = 1'b1;
@@ -2721,7 +3326,7 @@ module tb;
     wait_quiet();
     apb_check(A_ERR_ST);
     check_irq("set against clear");
-    apb_write(A_ERR_ST, 32'h1FF);
+    apb_write(A_ERR_ST, ALL_CAUSES);
     apb_write(A_ERR_EN, 32'h0);
     check_irq("end of interrupt test");
   endtask
@@ -2737,7 +3342,7 @@ module tb;
 
   // Upsets in one copy of triplicated registers
   task automatic test_tmr();
-    apb_write(A_ERR_ST, 32'h1FF);
+    apb_write(A_ERR_ST, ALL_CAUSES);
     wait_quiet();
     apb_check(A_TMR_FIXES);
 
@@ -2799,7 +3404,6 @@ module tb;
       `HOST_UPSET(dut.g_channel[0].u_chregs.u_degraded.u_copy1.copy_q_r, round)
       `HOST_UPSET(dut.g_channel[0].u_chregs.u_frame_size.u_copy2.copy_q_r, round)
       `HOST_UPSET(dut.g_channel[0].u_chregs.u_partition.u_copy0.copy_q_r, round)
-      `HOST_UPSET(dut.g_channel[0].u_chregs.u_proj_seed.u_copy1.copy_q_r, round)
       `HOST_UPSET(dut.g_channel[0].u_chregs.u_hash_seed.u_copy2.copy_q_r, round)
       `HOST_UPSET(dut.g_channel[0].u_chregs.u_hash_cfg.u_copy0.copy_q_r, round)
       `HOST_UPSET(dut.g_channel[0].u_chregs.u_pixel.u_copy1.copy_q_r, round)
@@ -2818,6 +3422,35 @@ module tb;
       `HOST_UPSET(dut.g_channel[0].u_chregs.g_dead[9].u_dead.u_copy2.copy_q_r, round)
       if (NC > 1)
         `HOST_UPSET(dut.g_channel[NC-1].u_chregs.g_dead[15].u_dead.u_copy0.copy_q_r, round)
+      `HOST_UPSET(dut.g_channel[0].u_encregs.g_kernel[0].u_kernel.u_copy0.copy_q_r, round)
+      `HOST_UPSET(dut.g_channel[0].u_encregs.g_kernel[1].u_kernel.u_copy1.copy_q_r, round)
+      `HOST_UPSET(dut.g_channel[0].u_encregs.g_kernel[2].u_kernel.u_copy2.copy_q_r, round)
+      `HOST_UPSET(dut.g_channel[0].u_encregs.g_kernel[3].u_kernel.u_copy0.copy_q_r, round)
+      `HOST_UPSET(dut.g_channel[0].u_encregs.g_kernel[4].u_kernel.u_copy1.copy_q_r, round)
+      `HOST_UPSET(dut.g_channel[0].u_encregs.g_kernel[5].u_kernel.u_copy2.copy_q_r, round)
+      `HOST_UPSET(dut.g_channel[0].u_encregs.g_kernel[6].u_kernel.u_copy0.copy_q_r, round)
+      `HOST_UPSET(dut.g_channel[0].u_encregs.g_kernel[7].u_kernel.u_copy1.copy_q_r, round)
+      `HOST_UPSET(dut.g_channel[0].u_encregs.g_thresh[0].u_thresh.u_copy1.copy_q_r, round)
+      `HOST_UPSET(dut.g_channel[0].u_encregs.g_thresh[1].u_thresh.u_copy2.copy_q_r, round)
+      `HOST_UPSET(dut.g_channel[0].u_encregs.g_thresh[2].u_thresh.u_copy0.copy_q_r, round)
+      `HOST_UPSET(dut.g_channel[0].u_encregs.g_thresh[3].u_thresh.u_copy1.copy_q_r, round)
+      `HOST_UPSET(dut.g_channel[0].u_encregs.g_thresh[4].u_thresh.u_copy2.copy_q_r, round)
+      `HOST_UPSET(dut.g_channel[0].u_encregs.g_thresh[5].u_thresh.u_copy0.copy_q_r, round)
+      `HOST_UPSET(dut.g_channel[0].u_encregs.g_thresh[6].u_thresh.u_copy1.copy_q_r, round)
+      `HOST_UPSET(dut.g_channel[0].u_encregs.g_thresh[7].u_thresh.u_copy2.copy_q_r, round)
+      `HOST_UPSET(dut.g_channel[0].u_encregs.g_thresh[8].u_thresh.u_copy0.copy_q_r, round)
+      `HOST_UPSET(dut.g_channel[0].u_encregs.g_thresh[9].u_thresh.u_copy1.copy_q_r, round)
+      `HOST_UPSET(dut.g_channel[0].u_encregs.g_thresh[10].u_thresh.u_copy2.copy_q_r, round)
+      `HOST_UPSET(dut.g_channel[0].u_encregs.g_thresh[11].u_thresh.u_copy0.copy_q_r, round)
+      `HOST_UPSET(dut.g_channel[0].u_encregs.g_thresh[12].u_thresh.u_copy1.copy_q_r, round)
+      `HOST_UPSET(dut.g_channel[0].u_encregs.g_thresh[13].u_thresh.u_copy2.copy_q_r, round)
+      `HOST_UPSET(dut.g_channel[0].u_encregs.g_thresh[14].u_thresh.u_copy0.copy_q_r, round)
+      `HOST_UPSET(dut.g_channel[0].u_encregs.g_thresh[15].u_thresh.u_copy1.copy_q_r, round)
+      `HOST_UPSET(dut.g_channel[0].u_encregs.u_weight_seed.u_copy1.copy_q_r, round)
+      `HOST_UPSET(dut.g_channel[0].u_encregs.u_weight_row.u_copy2.copy_q_r, round)
+      if (NC > 1)
+        `HOST_UPSET(dut.g_channel[NC-1].u_encregs.g_kernel[3].u_kernel.u_copy0.copy_q_r, round)
+      if (NC > 1) `HOST_UPSET(dut.g_channel[NC-1].u_encregs.u_weight_seed.u_copy2.copy_q_r, round)
       if (round == 0) begin
         wait_quiet();
         apb_check(A_TMR_FIXES);
@@ -2832,14 +3465,22 @@ module tb;
     @(negedge clk);
     lrn_tmr_fix = '1;
     sco_tmr_fix = '1;
+    enc_tmr_fix = '1;
     @(negedge clk);
     lrn_tmr_fix = '0;
     sco_tmr_fix = '0;
+    enc_tmr_fix = '0;
+    wait_quiet();
+    apb_check(A_TMR_FIXES);
+    @(negedge clk);
+    enc_tmr_fix[NC-1] = 1'b1;
+    @(negedge clk);
+    enc_tmr_fix = '0;
     wait_quiet();
     apb_check(A_TMR_FIXES);
     apb_write(A_ERR_EN, 32'(1 << E_TMR));
     check_irq("tmr enabled");
-    apb_write(A_ERR_ST, 32'h1FF);
+    apb_write(A_ERR_ST, ALL_CAUSES);
     apb_write(A_ERR_EN, 32'h0);
   endtask
 
@@ -2913,8 +3554,14 @@ module tb;
           logic [63:0] t = chance(50) ? random_legal_table() : {$urandom, $urandom};
           if (chance(80)) apb_write(A_SLOT0, t[31:0]);
           apb_write(A_SLOT1, t[63:32], 1'b0, 1'b0);
+        end else if (pick < 74) begin
+          logic [ 7:0] eoff = 8'($urandom_range(0, EO_ERRORS / 4) * 4);
+          logic [31:0] v = $urandom;
+          if (eoff == EO_CMD && chance(70)) v = 32'(1 << $urandom_range(0, 2));
+          apb_write(enc_addr(c, eoff), v, 1'b0, 1'b0);
         end else if (pick < 85) begin
-          apb_check(ch_addr(c, 8'($urandom_range(0, 8'hAC / 4) * 4)));
+          if (chance(70)) apb_check(ch_addr(c, 8'($urandom_range(0, 8'hAC / 4) * 4)));
+          else apb_check(enc_addr(c, 8'($urandom_range(0, 8'h8C / 4) * 4)));
         end else begin
           apb_check(12'($urandom_range(0, 8'h44 / 4) * 4));
         end
@@ -2932,6 +3579,7 @@ module tb;
       end
       for (int c = 0; c < NC; c++) begin
         for (int off = 0; off <= 8'hAC; off += 4) apb_check(ch_addr(c, 8'(off)));
+        for (int off = 0; off <= 8'h8C; off += 4) apb_check(enc_addr(c, 8'(off)));
       end
       for (int a = 0; a <= 8'h44; a += 4) apb_check(12'(a));
       check_irq($sformatf("random round %0d", r));
@@ -2944,6 +3592,7 @@ module tb;
     ing_in_frame = '0;
     ing_pix_accepted = '0;
     while (scb_clear_busy != '0) @(negedge clk);
+    wait_weight_idle();
     wait_quiet();
     for (int c = 0; c < NC; c++) apb_write(ch_addr(c, O_WDG), 32'h10_0000);
   endtask
@@ -2965,6 +3614,13 @@ module tb;
           fail($sformatf("counter %h of channel %0d not saturated in the model", off, c));
         end
         apb_check(ch_addr(c, 8'(off)));
+      end
+    end
+    for (int c = 0; c < NC; c++) begin
+      apb_check(enc_addr(c, EO_WECC));
+      apb_check(enc_addr(c, EO_ERRORS));
+      if (m_wecc_corr[c] != 16'hFFFF || m_wecc_unc[c] != 16'hFFFF || m_parity[c] != 16'hFFFF) begin
+        fail($sformatf("encoder counters of channel %0d not saturated in the model", c));
       end
     end
     apb_check(A_SCRUB_ECC);
@@ -3092,6 +3748,14 @@ module tb;
     apb_access(1'b0, A_ID, '0, rdata, slverr);
     if (rdata !== 32'h4D4C_4741) fail($sformatf("first access after reset read %h", rdata));
     apb_write(ch_addr(0, O_CTRL), 32'h1, 1'b1);
+
+    // The fill after reset holds every channel weight busy
+    apb_write(enc_addr(0, EO_ROW), 32'h15, 1'b1);
+    apb_check(enc_addr(0, EO_ROW));
+    for (int c = 0; c < NC; c++) begin
+      apb_read(ch_addr(c, O_STATUS), rdata);
+      if (!rdata[8]) fail($sformatf("channel %0d STATUS %h after reset", c, rdata));
+    end
     apb_check(A_STATUS);
 
     // AXI requests wait for the initial clear
@@ -3135,6 +3799,12 @@ module tb;
     axi_bursts += 2;
     wait_quiet();
     if (mem_data[8] !== 64'h0123_4567_89AB_CDEF) fail("first write burst did not land");
+
+    // Once the fill is done the same write is taken
+    wait_weight_idle();
+    apb_write(enc_addr(0, EO_ROW), 32'h15);
+    apb_check(enc_addr(0, EO_ROW));
+    apb_write(enc_addr(0, EO_ROW), 32'h0);
   endtask
 
   task automatic drop_axi_queues();
@@ -3210,48 +3880,51 @@ module tb;
     reset_and_first_access(40);
     read_all_registers(1'b1);
 
-    $display("tb_host: %0d cycles, slot table", cycles);
+    $display("%s: %0d cycles, slot table", TB_NAME, cycles);
     test_slot_table();
-    $display("tb_host: %0d cycles, register access", cycles);
+    $display("%s: %0d cycles, register access", TB_NAME, cycles);
     test_register_access();
-    $display("tb_host: %0d cycles, locks", cycles);
+    $display("%s: %0d cycles, locks", TB_NAME, cycles);
     test_locks();
-    $display("tb_host: %0d cycles, clear checks", cycles);
+    $display("%s: %0d cycles, clear checks", TB_NAME, cycles);
     test_clear_checks();
-    $display("tb_host: %0d cycles, small depth", cycles);
+    $display("%s: %0d cycles, encoder block", TB_NAME, cycles);
+    test_encoder_block();
+    $display("%s: %0d cycles, small depth", TB_NAME, cycles);
     test_small_depth();
-    $display("tb_host: %0d cycles, interrupts", cycles);
+    $display("%s: %0d cycles, interrupts", TB_NAME, cycles);
     test_interrupts();
-    $display("tb_host: %0d cycles, tmr", cycles);
+    $display("%s: %0d cycles, tmr", TB_NAME, cycles);
     test_tmr();
-    $display("tb_host: %0d cycles, watchdog", cycles);
+    $display("%s: %0d cycles, watchdog", TB_NAME, cycles);
     test_watchdog();
-    $display("tb_host: %0d cycles, random", cycles);
+    $display("%s: %0d cycles, random", TB_NAME, cycles);
     clear_part_refusals = 0;
     test_random(25);
-    $display("tb_host: %0d random clears refused for their partition alone", clear_part_refusals);
-    $display("tb_host: %0d cycles, axi", cycles);
+    $display("%s: %0d random clears refused for their partition alone", TB_NAME,
+             clear_part_refusals);
+    $display("%s: %0d cycles, axi", TB_NAME, cycles);
     test_axi();
     check_memory_image("after AXI traffic");
-    $display("tb_host: %0d cycles, reset under traffic", cycles);
+    $display("%s: %0d cycles, reset under traffic", TB_NAME, cycles);
     test_reset_under_traffic();
     axi_random_traffic(30);
     check_memory_image("after reset");
-    $display("tb_host: %0d cycles, saturation", cycles);
+    $display("%s: %0d cycles, saturation", TB_NAME, cycles);
     test_saturation();
-    $display("tb_host: %0d cycles, axi saturation", cycles);
+    $display("%s: %0d cycles, axi saturation", TB_NAME, cycles);
     test_axi_saturation();
     read_all_registers(1'b1);
 
     if (apb_refused < 50) fail($sformatf("only %0d refused writes", apb_refused));
     if (axi_slverr_bursts < 20) fail($sformatf("only %0d SLVERR bursts", axi_slverr_bursts));
-    $display("tb_host: %0d APB accesses (%0d refused), %0d AXI bursts (%0d SLVERR), %0d cycles",
-             apb_accesses, apb_refused, axi_bursts, axi_slverr_bursts, cycles);
+    $display("%s: %0d APB accesses (%0d refused), %0d AXI bursts (%0d SLVERR), %0d cycles",
+             TB_NAME, apb_accesses, apb_refused, axi_bursts, axi_slverr_bursts, cycles);
     if (errors == 0) begin
-      $display("PASS tb_host");
+      $display("PASS %s", TB_NAME);
       $finish;
     end else begin
-      $display("FAIL tb_host: %0d mismatches", errors);
+      $display("FAIL %s: %0d mismatches", TB_NAME, errors);
       $fatal(1);
     end
   end
