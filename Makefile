@@ -12,7 +12,8 @@ RTL_MODULES := $(basename $(notdir $(RTL_FILES)))
 ASSERT_FILES := $(sort $(wildcard dv/assert/*.sv))
 
 # SRAM macros behind mlg_ram_1p
-SRAM_MACROS := RM_IHPSG13_1P_512x32_c2_bm_bist \
+SRAM_MACROS := RM_IHPSG13_1P_512x64_c2_bm_bist \
+	RM_IHPSG13_1P_64x64_c2_bm_bist \
 	RM_IHPSG13_1P_2048x64_c2_bm_bist \
 	RM_IHPSG13_1P_4096x8_c3_bm_bist \
 	RM_IHPSG13_1P_1024x64_c2_bm_bist \

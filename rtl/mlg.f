@@ -7,8 +7,13 @@ rtl/mlg_tmr_reg.v
 rtl/mlg_prng_step.v
 rtl/mlg_ingest.v
 rtl/mlg_hasher.v
-rtl/mlg_colsum.v
-rtl/mlg_project.v
+rtl/mlg_weight_ecc_enc.v
+rtl/mlg_weight_ecc_dec.v
+rtl/mlg_enc_conv1.v
+rtl/mlg_enc_front.v
+rtl/mlg_enc_maps.v
+rtl/mlg_enc_weights.v
+rtl/mlg_enc_conv2.v
 rtl/mlg_encoder.v
 rtl/mlg_learn_aging.v
 rtl/mlg_learn.v
@@ -28,6 +33,7 @@ rtl/mlg_sat_counters.v
 rtl/mlg_watchdog.v
 rtl/mlg_host_regs.v
 rtl/mlg_host_chregs.v
+rtl/mlg_host_encregs.v
 rtl/mlg_host_axi_bank.v
 rtl/mlg_host_axi.v
 rtl/mlg_host.v

@@ -147,7 +147,6 @@ module mlg_core #(
   wire [PIX_W*NC-1:0] cfg_fill;
   wire [DEAD_TABLE_W*NC-1:0] cfg_dead_table;
   wire [FCFG_W*NC-1:0] cfg_frame_cfg;
-  wire [PRNG_SEED_W*NC-1:0] cfg_proj_seed;
   wire [PRNG_SEED_W*NC-1:0] cfg_hash_seed;
   wire [BAND_CNT_W*NC-1:0] cfg_bands;
   wire [K_CODE_W*NC-1:0] cfg_kcode;
@@ -159,6 +158,16 @@ module mlg_core #(
   wire [NUM_SLOTS*SLOT_OWNER_W-1:0] cfg_slot_table;
   wire [SCRUB_INTERVAL_W-1:0] cfg_scrub_interval;
   wire cfg_scrub_en;
+
+  // Encoder configuration and weight commands from the host
+  wire [CONV1_KERNELS_W*NC-1:0] hst_conv1_kernels;
+  wire [CONV1_THRESH_W*NC-1:0] hst_conv1_thresh;
+  wire [PRNG_SEED_W*NC-1:0] hst_weight_seed;
+  wire [NC-1:0] hst_wcmd_write;
+  wire [NC-1:0] hst_wcmd_read;
+  wire [NC-1:0] hst_wcmd_fill;
+  wire [WEIGHT_ROW_SEL_W*NC-1:0] hst_wrow;
+  wire [WEIGHT_ROW_W*NC-1:0] hst_wdata;
   wire [NC-1:0] hst_clear_start;
   wire [NC-1:0] hst_wdg_fire;
   wire [NC-1:0] hst_degraded;
@@ -174,6 +183,15 @@ module mlg_core #(
   wire [NC-1:0] enc_overrun;
   wire [NC-1:0] core_overrun;
   wire [NC-1:0] enc_busy;
+  wire [NC-1:0] enc_wread_done;
+  wire [WEIGHT_ROW_W*NC-1:0] enc_wread_data;
+  wire [NC-1:0] enc_wread_error;
+  wire [NC-1:0] enc_weight_busy;
+  wire [NC-1:0] enc_weight_error;
+  wire [NC-1:0] enc_wcorrected_evt;
+  wire [NC-1:0] enc_wuncorr_evt;
+  wire [NC-1:0] enc_parity_evt;
+  wire [NC-1:0] enc_tmr_fix;
   wire [NC-1:0] lrn_active_half;
   wire [NC-1:0] lrn_shadow_on;
   wire [NC-1:0] lrn_busy;
@@ -266,6 +284,7 @@ module mlg_core #(
       wire [TILE_COORD_W-1:0] enc_out_row;
       wire [FCFG_W-1:0] enc_out_cfg;
       wire [FFLAG_W-1:0] enc_out_flags;
+      wire enc_out_invalid;
 
       wire hsh_out_valid;
       wire hsh_out_ready;
@@ -278,6 +297,7 @@ module mlg_core #(
       wire [TILE_COORD_W-1:0] hsh_out_row;
       wire [FCFG_W-1:0] hsh_out_cfg;
       wire [FFLAG_W-1:0] hsh_out_flags;
+      wire hsh_out_invalid;
       wire [STAMP_W-1:0] hsh_out_stamp;
 
       wire lrn_out_valid;
@@ -327,21 +347,63 @@ module mlg_core #(
           .ing_overload    (ing_overload[ch])
       );
 
-      mlg_encoder u_encoder (
+      mlg_encoder #(
+          .NUM_CHANNELS(NUM_CHANNELS),
+          .BANK_DEPTH  (BANK_DEPTH)
+      ) u_encoder (
+          .clk               (clk),
+          .rst_n             (rst_n),
+          .cfg_enable        (cfg_enable[ch]),
+          .cfg_width_tiles   (cfg_width_tiles[FRAME_TILES_W*ch+:FRAME_TILES_W]),
+          .cfg_conv1_kernels (hst_conv1_kernels[CONV1_KERNELS_W*ch+:CONV1_KERNELS_W]),
+          .cfg_conv1_thresh  (hst_conv1_thresh[CONV1_THRESH_W*ch+:CONV1_THRESH_W]),
+          .cfg_weight_seed   (hst_weight_seed[PRNG_SEED_W*ch+:PRNG_SEED_W]),
+          .ing_pix_valid     (ing_pix_valid),
+          .ing_pix_data      (ing_pix_data),
+          .ing_pix_sat       (ing_pix_sat),
+          .ing_pix_sof       (ing_pix_sof),
+          .ing_pix_eol       (ing_pix_eol),
+          .ing_pix_eof       (ing_pix_eof),
+          .ing_frame_cfg     (ing_frame_cfg),
+          .ing_abort         (ing_abort),
+          .ing_abort_flags   (ing_abort_flags),
+          .hst_wcmd_write    (hst_wcmd_write[ch]),
+          .hst_wcmd_read     (hst_wcmd_read[ch]),
+          .hst_wcmd_fill     (hst_wcmd_fill[ch]),
+          .hst_wrow          (hst_wrow[WEIGHT_ROW_SEL_W*ch+:WEIGHT_ROW_SEL_W]),
+          .hst_wdata         (hst_wdata[WEIGHT_ROW_W*ch+:WEIGHT_ROW_W]),
+          .enc_out_valid     (enc_out_valid),
+          .enc_out_ready     (enc_out_ready),
+          .enc_out_kind      (enc_out_kind),
+          .enc_out_sig       (enc_out_sig),
+          .enc_out_bright    (enc_out_bright),
+          .enc_out_satcnt    (enc_out_satcnt),
+          .enc_out_col       (enc_out_col),
+          .enc_out_row       (enc_out_row),
+          .enc_out_cfg       (enc_out_cfg),
+          .enc_out_flags     (enc_out_flags),
+          .enc_out_invalid   (enc_out_invalid),
+          .enc_overrun       (enc_overrun[ch]),
+          .enc_busy          (enc_busy[ch]),
+          .enc_wread_done    (enc_wread_done[ch]),
+          .enc_wread_data    (enc_wread_data[WEIGHT_ROW_W*ch+:WEIGHT_ROW_W]),
+          .enc_wread_error   (enc_wread_error[ch]),
+          .enc_weight_busy   (enc_weight_busy[ch]),
+          .enc_weight_error  (enc_weight_error[ch]),
+          .enc_wcorrected_evt(enc_wcorrected_evt[ch]),
+          .enc_wuncorr_evt   (enc_wuncorr_evt[ch]),
+          .enc_parity_evt    (enc_parity_evt[ch]),
+          .enc_tmr_fix       (enc_tmr_fix[ch])
+      );
+
+      mlg_hasher u_hasher (
           .clk            (clk),
           .rst_n          (rst_n),
           .cfg_enable     (cfg_enable[ch]),
-          .cfg_width_tiles(cfg_width_tiles[FRAME_TILES_W*ch+:FRAME_TILES_W]),
-          .cfg_proj_seed  (cfg_proj_seed[PRNG_SEED_W*ch+:PRNG_SEED_W]),
-          .ing_pix_valid  (ing_pix_valid),
-          .ing_pix_data   (ing_pix_data),
-          .ing_pix_sat    (ing_pix_sat),
-          .ing_pix_sof    (ing_pix_sof),
-          .ing_pix_eol    (ing_pix_eol),
-          .ing_pix_eof    (ing_pix_eof),
-          .ing_frame_cfg  (ing_frame_cfg),
-          .ing_abort      (ing_abort),
-          .ing_abort_flags(ing_abort_flags),
+          .cfg_hash_seed  (cfg_hash_seed[PRNG_SEED_W*ch+:PRNG_SEED_W]),
+          .cfg_bands      (cfg_bands[BAND_CNT_W*ch+:BAND_CNT_W]),
+          .cfg_part_size  (cfg_part_size[PART_SIZE_W*ch+:PART_SIZE_W]),
+          .core_time      (core_time),
           .enc_out_valid  (enc_out_valid),
           .enc_out_ready  (enc_out_ready),
           .enc_out_kind   (enc_out_kind),
@@ -352,40 +414,20 @@ module mlg_core #(
           .enc_out_row    (enc_out_row),
           .enc_out_cfg    (enc_out_cfg),
           .enc_out_flags  (enc_out_flags),
-          .enc_overrun    (enc_overrun[ch]),
-          .enc_busy       (enc_busy[ch])
-      );
-
-      mlg_hasher u_hasher (
-          .clk           (clk),
-          .rst_n         (rst_n),
-          .cfg_enable    (cfg_enable[ch]),
-          .cfg_hash_seed (cfg_hash_seed[PRNG_SEED_W*ch+:PRNG_SEED_W]),
-          .cfg_bands     (cfg_bands[BAND_CNT_W*ch+:BAND_CNT_W]),
-          .cfg_part_size (cfg_part_size[PART_SIZE_W*ch+:PART_SIZE_W]),
-          .core_time     (core_time),
-          .enc_out_valid (enc_out_valid),
-          .enc_out_ready (enc_out_ready),
-          .enc_out_kind  (enc_out_kind),
-          .enc_out_sig   (enc_out_sig),
-          .enc_out_bright(enc_out_bright),
-          .enc_out_satcnt(enc_out_satcnt),
-          .enc_out_col   (enc_out_col),
-          .enc_out_row   (enc_out_row),
-          .enc_out_cfg   (enc_out_cfg),
-          .enc_out_flags (enc_out_flags),
-          .hsh_out_valid (hsh_out_valid),
-          .hsh_out_ready (hsh_out_ready),
-          .hsh_out_kind  (hsh_out_kind),
-          .hsh_out_idx   (hsh_out_idx),
-          .hsh_out_pos   (hsh_out_pos),
-          .hsh_out_bright(hsh_out_bright),
-          .hsh_out_satcnt(hsh_out_satcnt),
-          .hsh_out_col   (hsh_out_col),
-          .hsh_out_row   (hsh_out_row),
-          .hsh_out_cfg   (hsh_out_cfg),
-          .hsh_out_flags (hsh_out_flags),
-          .hsh_out_stamp (hsh_out_stamp)
+          .enc_out_invalid(enc_out_invalid),
+          .hsh_out_valid  (hsh_out_valid),
+          .hsh_out_ready  (hsh_out_ready),
+          .hsh_out_kind   (hsh_out_kind),
+          .hsh_out_idx    (hsh_out_idx),
+          .hsh_out_pos    (hsh_out_pos),
+          .hsh_out_bright (hsh_out_bright),
+          .hsh_out_satcnt (hsh_out_satcnt),
+          .hsh_out_col    (hsh_out_col),
+          .hsh_out_row    (hsh_out_row),
+          .hsh_out_cfg    (hsh_out_cfg),
+          .hsh_out_flags  (hsh_out_flags),
+          .hsh_out_invalid(hsh_out_invalid),
+          .hsh_out_stamp  (hsh_out_stamp)
       );
 
       mlg_learn #(
@@ -411,6 +453,7 @@ module mlg_core #(
           .hsh_out_row          (hsh_out_row),
           .hsh_out_cfg          (hsh_out_cfg),
           .hsh_out_flags        (hsh_out_flags),
+          .hsh_out_invalid      (hsh_out_invalid),
           .hsh_out_stamp        (hsh_out_stamp),
           .lrn_req_valid        (ch_req_valid[NUM_BANKS*ch+:NUM_BANKS]),
           .lrn_req_ready        (ch_req_ready[NUM_BANKS*ch+:NUM_BANKS]),
@@ -641,7 +684,6 @@ module mlg_core #(
       .cfg_fill             (cfg_fill),
       .cfg_dead_table       (cfg_dead_table),
       .cfg_frame_cfg        (cfg_frame_cfg),
-      .cfg_proj_seed        (cfg_proj_seed),
       .cfg_hash_seed        (cfg_hash_seed),
       .cfg_bands            (cfg_bands),
       .cfg_kcode            (cfg_kcode),
@@ -650,6 +692,14 @@ module mlg_core #(
       .cfg_token_rate       (cfg_token_rate),
       .cfg_token_depth      (cfg_token_depth),
       .cfg_apid             (cfg_apid),
+      .hst_conv1_kernels    (hst_conv1_kernels),
+      .hst_conv1_thresh     (hst_conv1_thresh),
+      .hst_weight_seed      (hst_weight_seed),
+      .hst_wcmd_write       (hst_wcmd_write),
+      .hst_wcmd_read        (hst_wcmd_read),
+      .hst_wcmd_fill        (hst_wcmd_fill),
+      .hst_wrow             (hst_wrow),
+      .hst_wdata            (hst_wdata),
       .cfg_slot_table       (cfg_slot_table),
       .cfg_scrub_interval   (cfg_scrub_interval),
       .cfg_scrub_en         (cfg_scrub_en),
@@ -663,6 +713,15 @@ module mlg_core #(
       .ing_pix_accepted     (ing_pix_accepted),
       .enc_overrun          (core_overrun),
       .enc_busy             (enc_busy),
+      .enc_wread_done       (enc_wread_done),
+      .enc_wread_data       (enc_wread_data),
+      .enc_wread_error      (enc_wread_error),
+      .enc_weight_busy      (enc_weight_busy),
+      .enc_weight_error     (enc_weight_error),
+      .enc_wcorrected_evt   (enc_wcorrected_evt),
+      .enc_wuncorr_evt      (enc_wuncorr_evt),
+      .enc_parity_evt       (enc_parity_evt),
+      .enc_tmr_fix          (enc_tmr_fix),
       .lrn_active_half      (lrn_active_half),
       .lrn_shadow_on        (lrn_shadow_on),
       .lrn_busy             (lrn_busy),

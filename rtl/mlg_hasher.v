@@ -24,6 +24,7 @@ module mlg_hasher #(
     enc_out_row,
     enc_out_cfg,
     enc_out_flags,
+    enc_out_invalid,
     hsh_out_valid,
     hsh_out_ready,
     hsh_out_kind,
@@ -35,6 +36,7 @@ module mlg_hasher #(
     hsh_out_row,
     hsh_out_cfg,
     hsh_out_flags,
+    hsh_out_invalid,
     hsh_out_stamp
 );
 
@@ -73,6 +75,7 @@ module mlg_hasher #(
   input wire [TILE_COORD_W-1:0] enc_out_row;
   input wire [FCFG_W-1:0] enc_out_cfg;
   input wire [FFLAG_W-1:0] enc_out_flags;
+  input wire enc_out_invalid;
 
   // Hashed tiles to learning control
   output wire hsh_out_valid;
@@ -86,6 +89,7 @@ module mlg_hasher #(
   output wire [TILE_COORD_W-1:0] hsh_out_row;
   output wire [FCFG_W-1:0] hsh_out_cfg;
   output wire [FFLAG_W-1:0] hsh_out_flags;
+  output wire hsh_out_invalid;
   output wire [TIME_W-1:0] hsh_out_stamp;
 
   // Slot control
@@ -107,6 +111,7 @@ module mlg_hasher #(
   reg  [              TILE_COORD_W-1:0] hsh_row_r;
   reg  [                    FCFG_W-1:0] hsh_cfg_r;
   reg  [                   FFLAG_W-1:0] hsh_flags_r;
+  reg                                   hsh_invalid_r;
   reg  [                    TIME_W-1:0] hsh_stamp_r;
 
   // Generator
@@ -154,15 +159,16 @@ module mlg_hasher #(
   // Item capture
   always @(posedge clk) begin
     if (hsh_accept) begin
-      hsh_kind_r   <= enc_out_kind;
-      hsh_sig_r    <= enc_out_sig;
-      hsh_bright_r <= enc_out_bright;
-      hsh_satcnt_r <= enc_out_satcnt;
-      hsh_col_r    <= enc_out_col;
-      hsh_row_r    <= enc_out_row;
-      hsh_cfg_r    <= enc_out_cfg;
-      hsh_flags_r  <= enc_out_flags;
-      hsh_stamp_r  <= core_time;
+      hsh_kind_r    <= enc_out_kind;
+      hsh_sig_r     <= enc_out_sig;
+      hsh_bright_r  <= enc_out_bright;
+      hsh_satcnt_r  <= enc_out_satcnt;
+      hsh_col_r     <= enc_out_col;
+      hsh_row_r     <= enc_out_row;
+      hsh_cfg_r     <= enc_out_cfg;
+      hsh_flags_r   <= enc_out_flags;
+      hsh_invalid_r <= enc_out_invalid;
+      hsh_stamp_r   <= core_time;
     end
   end
 
@@ -280,15 +286,16 @@ module mlg_hasher #(
   endgenerate
 
   // Outputs
-  assign enc_out_ready  = ~hsh_full_r;
-  assign hsh_out_valid  = hsh_full_r & hsh_done_r;
-  assign hsh_out_kind   = hsh_kind_r;
-  assign hsh_out_bright = hsh_bright_r;
-  assign hsh_out_satcnt = hsh_satcnt_r;
-  assign hsh_out_col    = hsh_col_r;
-  assign hsh_out_row    = hsh_row_r;
-  assign hsh_out_cfg    = hsh_cfg_r;
-  assign hsh_out_flags  = hsh_flags_r;
-  assign hsh_out_stamp  = hsh_stamp_r;
+  assign enc_out_ready   = ~hsh_full_r;
+  assign hsh_out_valid   = hsh_full_r & hsh_done_r;
+  assign hsh_out_kind    = hsh_kind_r;
+  assign hsh_out_bright  = hsh_bright_r;
+  assign hsh_out_satcnt  = hsh_satcnt_r;
+  assign hsh_out_col     = hsh_col_r;
+  assign hsh_out_row     = hsh_row_r;
+  assign hsh_out_cfg     = hsh_cfg_r;
+  assign hsh_out_flags   = hsh_flags_r;
+  assign hsh_out_invalid = hsh_invalid_r;
+  assign hsh_out_stamp   = hsh_stamp_r;
 
 endmodule

@@ -28,6 +28,7 @@ module mlg_learn #(
     hsh_out_row,
     hsh_out_cfg,
     hsh_out_flags,
+    hsh_out_invalid,
     hsh_out_stamp,
     lrn_req_valid,
     lrn_req_ready,
@@ -110,6 +111,7 @@ module mlg_learn #(
   input wire [TILE_COORD_W-1:0] hsh_out_row;
   input wire [FCFG_W-1:0] hsh_out_cfg;
   input wire [FFLAG_W-1:0] hsh_out_flags;
+  input wire hsh_out_invalid;
   input wire [TIME_W-1:0] hsh_out_stamp;
 
   // Memory requests, one port per bank
@@ -175,6 +177,7 @@ module mlg_learn #(
   reg [TILE_COORD_W-1:0] lrn_row_s1;
   reg [FCFG_W-1:0] lrn_cfg_s1;
   reg [FFLAG_W-1:0] lrn_flags_s1;
+  reg lrn_enc_invalid_s1;
   reg [TIME_W-1:0] lrn_stamp_s1;
 
   // Lookup results per band
@@ -232,27 +235,29 @@ module mlg_learn #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lrn_kind_s1   <= KIND_TILE;
-      lrn_idx_s1    <= {(MAX_BANDS * HASH_IDX_W) {1'b0}};
-      lrn_pos_s1    <= {(MAX_BANDS * POS_VEC_W) {1'b0}};
-      lrn_bright_s1 <= {BRIGHT_W{1'b0}};
-      lrn_sat_ok_s1 <= 1'b0;
-      lrn_col_s1    <= {TILE_COORD_W{1'b0}};
-      lrn_row_s1    <= {TILE_COORD_W{1'b0}};
-      lrn_cfg_s1    <= {FCFG_W{1'b0}};
-      lrn_flags_s1  <= {FFLAG_W{1'b0}};
-      lrn_stamp_s1  <= {TIME_W{1'b0}};
+      lrn_kind_s1        <= KIND_TILE;
+      lrn_idx_s1         <= {(MAX_BANDS * HASH_IDX_W) {1'b0}};
+      lrn_pos_s1         <= {(MAX_BANDS * POS_VEC_W) {1'b0}};
+      lrn_bright_s1      <= {BRIGHT_W{1'b0}};
+      lrn_sat_ok_s1      <= 1'b0;
+      lrn_col_s1         <= {TILE_COORD_W{1'b0}};
+      lrn_row_s1         <= {TILE_COORD_W{1'b0}};
+      lrn_cfg_s1         <= {FCFG_W{1'b0}};
+      lrn_flags_s1       <= {FFLAG_W{1'b0}};
+      lrn_enc_invalid_s1 <= 1'b0;
+      lrn_stamp_s1       <= {TIME_W{1'b0}};
     end else if (lrn_accept) begin
-      lrn_kind_s1   <= hsh_out_kind;
-      lrn_idx_s1    <= hsh_out_idx;
-      lrn_pos_s1    <= hsh_out_pos;
-      lrn_bright_s1 <= hsh_out_bright;
-      lrn_sat_ok_s1 <= (hsh_out_satcnt < hsh_out_cfg[FCFG_SATLIM_LSB+:SATLIM_W]);
-      lrn_col_s1    <= hsh_out_col;
-      lrn_row_s1    <= hsh_out_row;
-      lrn_cfg_s1    <= hsh_out_cfg;
-      lrn_flags_s1  <= hsh_out_flags;
-      lrn_stamp_s1  <= hsh_out_stamp;
+      lrn_kind_s1        <= hsh_out_kind;
+      lrn_idx_s1         <= hsh_out_idx;
+      lrn_pos_s1         <= hsh_out_pos;
+      lrn_bright_s1      <= hsh_out_bright;
+      lrn_sat_ok_s1      <= (hsh_out_satcnt < hsh_out_cfg[FCFG_SATLIM_LSB+:SATLIM_W]);
+      lrn_col_s1         <= hsh_out_col;
+      lrn_row_s1         <= hsh_out_row;
+      lrn_cfg_s1         <= hsh_out_cfg;
+      lrn_flags_s1       <= hsh_out_flags;
+      lrn_enc_invalid_s1 <= hsh_out_invalid;
+      lrn_stamp_s1       <= hsh_out_stamp;
     end
   end
 
@@ -408,7 +413,7 @@ module mlg_learn #(
   end
 
   assign lrn_score_full = cfg_bands - lrn_present_cnt;
-  assign lrn_invalid = |(lrn_unc_s2 & lrn_band_en);
+  assign lrn_invalid = lrn_enc_invalid_s1 | (|(lrn_unc_s2 & lrn_band_en));
   assign lrn_learn_on = lrn_cfg_s1[FCFG_LEARN];
   assign lrn_lthresh = lrn_cfg_s1[FCFG_LTHRESH_LSB+:LTHRESH_W];
   assign lrn_do_insert = lrn_learn_on & ~lrn_invalid & lrn_sat_ok_s1 &

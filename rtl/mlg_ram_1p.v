@@ -41,26 +41,6 @@ module mlg_ram_1p #(
       end
 
       assign ram_rdata = ram_rdata_r;
-    end else if (DEPTH == 512 && WIDTH == 32 && ADDR_W == 9) begin : g_512x32
-      RM_IHPSG13_1P_512x32_c2_bm_bist u_macro (
-          .A_CLK      (clk),
-          .A_MEN      (ram_ce),
-          .A_WEN      (ram_write),
-          .A_REN      (ram_read),
-          .A_ADDR     (ram_addr),
-          .A_DIN      (ram_wdata),
-          .A_DLY      (1'b1),
-          .A_DOUT     (ram_rdata),
-          .A_BM       ({WIDTH{1'b1}}),
-          .A_BIST_CLK (1'b0),
-          .A_BIST_EN  (1'b0),
-          .A_BIST_MEN (1'b0),
-          .A_BIST_WEN (1'b0),
-          .A_BIST_REN (1'b0),
-          .A_BIST_ADDR({ADDR_W{1'b0}}),
-          .A_BIST_DIN ({WIDTH{1'b0}}),
-          .A_BIST_BM  ({WIDTH{1'b0}})
-      );
     end else if (DEPTH == 4096 && WIDTH == 8 && ADDR_W == 12) begin : g_4096x8
       RM_IHPSG13_1P_4096x8_c3_bm_bist u_macro (
           .A_CLK      (clk),

@@ -10,13 +10,13 @@ module mlg_hasher_chk (
     input logic [  1:0] enc_out_kind,
     input logic [ 63:0] enc_out_sig,
     input logic [  3:0] enc_out_bright,
-    input logic [ 77:0] enc_out_meta,
+    input logic [ 78:0] enc_out_meta,
     input logic         hsh_out_valid,
     input logic         hsh_out_ready,
     input logic [  1:0] hsh_out_kind,
     input logic [ 87:0] hsh_out_idx,
     input logic [191:0] hsh_out_pos,
-    input logic [ 97:0] hsh_out_meta,
+    input logic [ 98:0] hsh_out_meta,
     input logic         hsh_full_r,
     input logic         hsh_done_r,
     input logic [  3:0] hsh_cycle_r
@@ -108,7 +108,9 @@ bind mlg_hasher mlg_hasher_chk u_hasher_chk (
     .enc_out_kind(enc_out_kind),
     .enc_out_sig(enc_out_sig),
     .enc_out_bright(enc_out_bright),
-    .enc_out_meta({enc_out_satcnt, enc_out_col, enc_out_row, enc_out_cfg, enc_out_flags}),
+    .enc_out_meta({
+      enc_out_satcnt, enc_out_col, enc_out_row, enc_out_cfg, enc_out_flags, enc_out_invalid
+    }),
     .hsh_out_valid(hsh_out_valid),
     .hsh_out_ready(hsh_out_ready),
     .hsh_out_kind(hsh_out_kind),
@@ -121,6 +123,7 @@ bind mlg_hasher mlg_hasher_chk u_hasher_chk (
       hsh_out_row,
       hsh_out_cfg,
       hsh_out_flags,
+      hsh_out_invalid,
       hsh_out_stamp
     }),
     .hsh_full_r(hsh_full_r),

@@ -16,7 +16,7 @@ module mlg_learn_chk #(
     input logic [             1:0] hsh_out_kind,
     input logic [            87:0] hsh_out_idx,
     input logic [           191:0] hsh_out_pos,
-    input logic [            97:0] hsh_out_meta,
+    input logic [            98:0] hsh_out_meta,
     input logic [            53:0] hsh_out_cfg,
     input logic [             7:0] lrn_req_valid,
     input logic [             7:0] lrn_req_ready,
@@ -292,6 +292,7 @@ bind mlg_learn mlg_learn_chk #(
       hsh_out_row,
       hsh_out_cfg,
       hsh_out_flags,
+      hsh_out_invalid,
       hsh_out_stamp
     }),
     .hsh_out_cfg(hsh_out_cfg),

@@ -50,6 +50,7 @@
       .hsh_out_row          (6'd0),
       .hsh_out_cfg          (hsh_out_cfg),
       .hsh_out_flags        (3'd0),
+      .hsh_out_invalid      (1'b0),
       .hsh_out_stamp        (16'd0),
       .lrn_req_valid        (lrn_req_valid),
       .lrn_req_ready        (lrn_req_ready),

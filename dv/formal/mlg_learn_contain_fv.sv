@@ -32,6 +32,7 @@ module mlg_learn_contain_fv #(
     input logic [  5:0] enc_out_row,
     input logic [ 53:0] enc_out_cfg,
     input logic [  2:0] enc_out_flags,
+    input logic         enc_out_invalid,
     // Memory and clear engine
     input logic [  7:0] lrn_req_ready,
     input logic [  7:0] mem_rsp_valid,
@@ -61,6 +62,7 @@ module mlg_learn_contain_fv #(
   logic [                5:0] hsh_out_row;
   logic [               53:0] hsh_out_cfg;
   logic [                2:0] hsh_out_flags;
+  logic                       hsh_out_invalid;
   logic [               15:0] hsh_out_stamp;
 
   // Learning control outputs
@@ -95,6 +97,7 @@ module mlg_learn_contain_fv #(
       .enc_out_row   (enc_out_row),
       .enc_out_cfg   (enc_out_cfg),
       .enc_out_flags (enc_out_flags),
+      .enc_out_invalid(enc_out_invalid),
       .hsh_out_valid (hsh_out_valid),
       .hsh_out_ready (hsh_out_ready),
       .hsh_out_kind  (hsh_out_kind),
@@ -106,6 +109,7 @@ module mlg_learn_contain_fv #(
       .hsh_out_row   (hsh_out_row),
       .hsh_out_cfg   (hsh_out_cfg),
       .hsh_out_flags (hsh_out_flags),
+      .hsh_out_invalid(hsh_out_invalid),
       .hsh_out_stamp (hsh_out_stamp)
   );
 
@@ -133,6 +137,7 @@ module mlg_learn_contain_fv #(
       .hsh_out_row          (hsh_out_row),
       .hsh_out_cfg          (hsh_out_cfg),
       .hsh_out_flags        (hsh_out_flags),
+      .hsh_out_invalid      (hsh_out_invalid),
       .hsh_out_stamp        (hsh_out_stamp),
       .lrn_req_valid        (lrn_req_valid),
       .lrn_req_ready        (lrn_req_ready),

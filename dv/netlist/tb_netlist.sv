@@ -5,11 +5,11 @@
 `define MLG_CHANNELS 4
 `endif
 
-// One copy bit of channel 0's projection seed register, as synthesis names it
+// One copy bit of channel 0's weight seed register, as synthesis names it
 `ifdef MLG_NETLIST_WRAPPED
-`define MLG_UPSET_NET dut.\u_core.u_host.g_channel[0].u_chregs.u_proj_seed.u_copy1 .copy_q[5]
+`define MLG_UPSET_NET dut.\u_core.u_host.g_channel[0].u_encregs.u_weight_seed.u_copy1 .copy_q[5]
 `else
-`define MLG_UPSET_NET dut.\u_host.g_channel[0].u_chregs.u_proj_seed.u_copy1 .copy_q[5]
+`define MLG_UPSET_NET dut.\u_host.g_channel[0].u_encregs.u_weight_seed.u_copy1 .copy_q[5]
 `endif
 
 module tb;

@@ -24,6 +24,7 @@ module tb;
     logic [5:0]        row;
     logic [FCFG_W-1:0] cfg;
     logic [2:0]        flags;
+    logic              invalid;
   } item_t;
 
   typedef struct packed {
@@ -56,12 +57,14 @@ module tb;
   logic [5:0] hsh_out_row;
   logic [FCFG_W-1:0] hsh_out_cfg;
   logic [2:0] hsh_out_flags;
+  logic hsh_out_invalid;
   logic [15:0] hsh_out_stamp;
 
   int cycle = 0;
   int errors = 0;
   int tiles_checked = 0;
   int markers_checked = 0;
+  int invalid_checked = 0;
   int worst_latency = 0;
   int stalls_seen = 0;
   int bubble_pct = 30;
@@ -77,35 +80,37 @@ module tb;
       .NUM_CHANNELS(NUM_CHANNELS),
       .BANK_DEPTH  (BANK_DEPTH)
   ) u_dut (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .cfg_enable    (cfg_enable),
-      .cfg_hash_seed (cfg_hash_seed),
-      .cfg_bands     (cfg_bands),
-      .cfg_part_size (cfg_part_size),
-      .core_time     (core_time),
-      .enc_out_valid (enc_out_valid),
-      .enc_out_ready (enc_out_ready),
-      .enc_out_kind  (in_item.kind),
-      .enc_out_sig   (in_item.sig),
-      .enc_out_bright(in_item.bright),
-      .enc_out_satcnt(in_item.satcnt),
-      .enc_out_col   (in_item.col),
-      .enc_out_row   (in_item.row),
-      .enc_out_cfg   (in_item.cfg),
-      .enc_out_flags (in_item.flags),
-      .hsh_out_valid (hsh_out_valid),
-      .hsh_out_ready (hsh_out_ready),
-      .hsh_out_kind  (hsh_out_kind),
-      .hsh_out_idx   (hsh_out_idx),
-      .hsh_out_pos   (hsh_out_pos),
-      .hsh_out_bright(hsh_out_bright),
-      .hsh_out_satcnt(hsh_out_satcnt),
-      .hsh_out_col   (hsh_out_col),
-      .hsh_out_row   (hsh_out_row),
-      .hsh_out_cfg   (hsh_out_cfg),
-      .hsh_out_flags (hsh_out_flags),
-      .hsh_out_stamp (hsh_out_stamp)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg_enable     (cfg_enable),
+      .cfg_hash_seed  (cfg_hash_seed),
+      .cfg_bands      (cfg_bands),
+      .cfg_part_size  (cfg_part_size),
+      .core_time      (core_time),
+      .enc_out_valid  (enc_out_valid),
+      .enc_out_ready  (enc_out_ready),
+      .enc_out_kind   (in_item.kind),
+      .enc_out_sig    (in_item.sig),
+      .enc_out_bright (in_item.bright),
+      .enc_out_satcnt (in_item.satcnt),
+      .enc_out_col    (in_item.col),
+      .enc_out_row    (in_item.row),
+      .enc_out_cfg    (in_item.cfg),
+      .enc_out_flags  (in_item.flags),
+      .enc_out_invalid(in_item.invalid),
+      .hsh_out_valid  (hsh_out_valid),
+      .hsh_out_ready  (hsh_out_ready),
+      .hsh_out_kind   (hsh_out_kind),
+      .hsh_out_idx    (hsh_out_idx),
+      .hsh_out_pos    (hsh_out_pos),
+      .hsh_out_bright (hsh_out_bright),
+      .hsh_out_satcnt (hsh_out_satcnt),
+      .hsh_out_col    (hsh_out_col),
+      .hsh_out_row    (hsh_out_row),
+      .hsh_out_cfg    (hsh_out_cfg),
+      .hsh_out_flags  (hsh_out_flags),
+      .hsh_out_invalid(hsh_out_invalid),
+      .hsh_out_stamp  (hsh_out_stamp)
   );
 
   // Generator steps of every depth
@@ -195,6 +200,7 @@ module tb;
     item.row = 6'($urandom);
     item.cfg = {22'($urandom), $urandom};
     item.flags = 3'($urandom);
+    item.invalid = (item.kind == KIND_TILE) && ($urandom_range(0, 3) == 0);
     return item;
   endfunction
 
@@ -245,6 +251,9 @@ module tb;
               {e.item.bright, e.item.satcnt, e.item.col, e.item.row, e.item.cfg, e.item.flags}) begin
             fail("passed fields differ");
           end
+          if (hsh_out_invalid !== e.item.invalid)
+            fail($sformatf("invalid %b, expected %b", hsh_out_invalid, e.item.invalid));
+          if (e.item.invalid) invalid_checked++;
           if (hsh_out_stamp !== e.stamp)
             fail($sformatf("stamp %h, expected %h", hsh_out_stamp, e.stamp));
           if (e.item.kind == KIND_TILE) begin
@@ -393,9 +402,10 @@ module tb;
     done = 1'b1;
     if (tiles_checked < 1000) fail($sformatf("only %0d tiles checked", tiles_checked));
     if (markers_checked < 100) fail($sformatf("only %0d markers checked", markers_checked));
+    if (invalid_checked < 200) fail($sformatf("only %0d invalid tiles checked", invalid_checked));
     if (stalls_seen == 0) fail("output never stalled");
-    $display("tb_hasher: %0d tiles, %0d markers, worst latency %0d cycles", tiles_checked,
-             markers_checked, worst_latency);
+    $display("tb_hasher: %0d tiles (%0d invalid), %0d markers, worst latency %0d cycles",
+             tiles_checked, invalid_checked, markers_checked, worst_latency);
     if (errors == 0) begin
       $display("PASS tb_hasher");
       $finish;

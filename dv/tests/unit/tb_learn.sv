@@ -36,6 +36,7 @@ module tb #(
     logic [5:0]   row;
     logic [53:0]  cfg;
     logic [2:0]   flags;
+    logic         invalid;
     logic [15:0]  stamp;
   } item_t;
 
@@ -147,6 +148,7 @@ module tb #(
       .hsh_out_row          (drive_item.row),
       .hsh_out_cfg          (drive_item.cfg),
       .hsh_out_flags        (drive_item.flags),
+      .hsh_out_invalid      (drive_item.invalid),
       .hsh_out_stamp        (drive_item.stamp),
       .lrn_req_valid        (lrn_req_valid),
       .lrn_req_ready        (lrn_req_ready),
@@ -271,6 +273,8 @@ module tb #(
   int inserts_seen;
   int present_bands;
   int invalid_tiles;
+  int enc_invalid_tiles;
+  int enc_invalid_blocked;
   int waits_for_clear;
   int total_swaps = 0;
   int disables_mid_frame = 0;
@@ -438,6 +442,14 @@ module tb #(
       exp_tile[b].push_back(accept_count);
     end
     present_bands += present_cnt;
+    // A tile the encoder marked invalid still gets its lookups and score
+    if (it.invalid) begin
+      enc_invalid_tiles++;
+      if (it.cfg[F_LEARN] && !o.invalid && (it.satcnt < it.cfg[F_SATLIM+:9]) &&
+          (4'(n - present_cnt) < it.cfg[F_LTHRESH+:4]))
+        enc_invalid_blocked++;
+      o.invalid = 1'b1;
+    end
     if (o.invalid) invalid_tiles++;
     o.score = 4'(n - present_cnt);
     o.insert = it.cfg[F_LEARN] && !o.invalid && (it.satcnt < it.cfg[F_SATLIM+:9]) &&
@@ -742,6 +754,7 @@ module tb #(
     it.row = 6'($urandom);
     it.flags = 3'($urandom);
     it.stamp = 16'($urandom);
+    it.invalid = ($urandom_range(0, 7) == 0);
     choice = $urandom_range(0, 3);
     case (choice)
       0: it.satcnt = cfg[F_SATLIM+:9];
@@ -1151,6 +1164,8 @@ module tb #(
     inserts_seen = 0;
     present_bands = 0;
     invalid_tiles = 0;
+    enc_invalid_tiles = 0;
+    enc_invalid_blocked = 0;
     waits_for_clear = 0;
     clear_defers = 0;
     mem_reset();
@@ -1234,6 +1249,8 @@ module tb #(
     $display(
         "tb_learn: %0d tiles, %0d lookups, %0d insert RMWs, %0d present bands, %0d invalid tiles",
         tiles_checked, grants_lookup, grants_rmw, present_bands, invalid_tiles);
+    $display("tb_learn: %0d tiles marked invalid by the encoder, %0d of them kept from an insert",
+             enc_invalid_tiles, enc_invalid_blocked);
     $display(
         "tb_learn: %0d swaps, %0d deferrals (%0d for a running clear), %0d clear waits, %0d disables",
         total_swaps, total_deferred, clear_defers, waits_for_clear, disables_mid_frame);
@@ -1244,6 +1261,8 @@ module tb #(
     if (grants_rmw < 500) fail("too few inserts");
     if (present_bands < 200) fail("too few present bands");
     if (invalid_tiles < 3) fail("too few invalid tiles");
+    if (enc_invalid_tiles < 100) fail("too few tiles marked invalid by the encoder");
+    if (enc_invalid_blocked < 20) fail("too few encoder-invalid tiles that would otherwise insert");
     if (errors == 0) begin
       $display("PASS tb_learn");
       $finish;
