@@ -7,3 +7,4 @@ rtl/mlg_weight_ecc_enc.v
 rtl/mlg_weight_ecc_dec.v
 rtl/mlg_enc_weights.v
 dv/assert/mlg_enc_weights_chk.sv
+dv/assert/mlg_enc_props_chk.sv
