@@ -332,11 +332,11 @@ Tile order and pacing
 
 Tiles leave the encoder in raster order, one frame after another. After the last tile of a frame follows an end marker, and after the last tile of an aborted frame with a record an abort marker. Markers pass through the hasher and learning control in order and close the frame at the scorer.
 
-A tile row is ready once its last pixel has passed through conv1 and the pooled maps, a fixed number of cycles after ingest accepts it. Tile j of the row is due 256 * j cycles after the row is ready, and it leaves at its due time or later. Pacing spreads a channel's memory traffic to one tile per 256 cycles. Conv2 works through the tiles of the ready row one at a time, 80 cycles per tile at most. It starts tile k of the tile stream (counted across rows and frames) in the first cycle in which the row is ready, conv2 has finished tile k - 1 and tile k - 2 left the encoder at an earlier edge. The encoder holds at most two finished tiles, so this start rule keeps it from overwriting one. The last row of a frame is released during the first row of the next frame.
+The encoder takes each pixel a fixed number of cycles after ingest accepts it. A tile row is ready F = 16 cycles after the encoder takes its last pixel, when that pixel has passed through conv1 and into the pooled maps. Tile j of the row is due 256 * j cycles after the row is ready, and it leaves at its due time or later. Pacing spreads a channel's memory traffic to one tile per 256 cycles. Conv2 works through the tiles of the ready row one at a time, 80 cycles per tile at most. It starts tile k of the tile stream (counted across rows and frames) in the first cycle in which the row is ready, conv2 has finished tile k - 1 and tile k - 2 left the encoder at an earlier edge. The encoder holds at most two finished tiles, so this start rule keeps it from overwriting one. The last row of a frame is released during the first row of the next frame.
 
-The rows of a finished pooled map stay until conv2 has started the row's last tile. If ingest accepts the last pixel of the next tile row at or before the edge at which conv2 starts the previous row's last tile, the encoder has overrun. The frame is aborted with the overrun flag, the new row is discarded, and the rest of the frame is dropped up to the next SOF. OVERRUN is counted and the OVERRUN cause set. A pooled map is never overwritten before conv2 has read it. A frame that overruns on its first tile row still has a record, with no tiles and the aborted and overrun flags, and a later frame error of the same frame changes nothing.
+The rows of a finished pooled map stay until conv2 has started the row's last tile. If the encoder takes the last pixel of the next tile row at or before the edge at which conv2 starts the previous row's last tile, the encoder has overrun. The frame is aborted with the overrun flag, the new row is discarded, and the rest of the frame is dropped up to the next SOF. OVERRUN is counted and the OVERRUN cause set. A pooled map is never overwritten before conv2 has read it. A frame that overruns on its first tile row still has a record, with no tiles and the aborted and overrun flags, and a later frame error of the same frame changes nothing.
 
-The stall that a row tolerates follows from the start rule. For a row of n >= 3 tiles with tiles leaving at their due times, conv2 starts the last tile at the edge after tile n - 3 leaves, 256 * (n - 3) cycles after the row is ready, while the next row's last pixel comes 256 * n cycles after the row's own last pixel at the earliest. A downstream stall that holds back tile n - 3, or any earlier tile by as much, is therefore tolerated up to 766 - F cycles, where F is the front end's fixed delay from the last pixel to the row being ready (about 760 cycles in all), and one more cycle overruns. With the memory supply of any legal slot table such a stall cannot happen.
+The stall that a row tolerates follows from the start rule. For a row of n >= 3 tiles with tiles leaving at their due times, conv2 starts the last tile at the edge after tile n - 3 leaves, 256 * (n - 3) cycles after the row is ready, while the next row's last pixel comes 256 * n cycles after the row's own last pixel at the earliest. A downstream stall that holds back tile n - 3, or any earlier tile by as much, is therefore tolerated up to 766 - F = 750 cycles, and one more cycle overruns. With the memory supply of any legal slot table such a stall cannot happen.
 
 Bands and hashing
 -----------------
