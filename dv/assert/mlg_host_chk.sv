@@ -354,6 +354,8 @@ module mlg_host_chk #(
     logic [2:0] wcmd;
     logic enc_locked;
     logic [144+336+32+6-1:0] enc_config;
+    logic [144+336+32+6-1:0] enc_config_q;
+    logic enc_locked_q;
 
     assign wcmd = {hst_wcmd_fill[c], hst_wcmd_read[c], hst_wcmd_write[c]};
     assign enc_locked = cfg_enable[c] || hst_busy[c] || hst_weight_busy[c];
@@ -380,13 +382,16 @@ module mlg_host_chk #(
     assert property (@(posedge clk) disable iff (!rst_n) wcmd != 3'b000 |-> hst_weight_busy[c])
     else $error("host: channel %0d not weight busy during its command", c);
 
+    // Last cycle's settings are kept in a flop, because Verilator's $past of
+    // this wide slice gave wrong values for channels above 0
+    always_ff @(posedge clk) begin
+      enc_config_q <= enc_config;
+      enc_locked_q <= enc_locked;
+    end
+
     a_enc_config_locked :
-    assert property (@(posedge clk) disable iff (!rst_n) !$stable(
-        enc_config
-    ) |-> !$past(
-        enc_locked
-    ))
-    else $error("host: encoder settings of locked channel %0d changed", c);
+    assert property (@(posedge clk) disable iff (!rst_n) enc_config != enc_config_q |-> !enc_locked_q)
+    else $error("host: encoder settings of locked channel %0d changed (%h to %h)", c, enc_config_q, enc_config);
 
     a_wdata_disabled :
     assert property (@(posedge clk) disable iff (!rst_n) !$stable(
