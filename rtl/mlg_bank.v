@@ -27,7 +27,7 @@ module mlg_bank #(
     bnk_rsp_corrected,
     bnk_rsp_uncorrectable,
     bnk_hst_done,
-    bnk_busy
+    bnk_busy_next
 );
 
   `include "mlg_params.vh"
@@ -58,7 +58,7 @@ module mlg_bank #(
   output wire bnk_rsp_corrected;
   output wire bnk_rsp_uncorrectable;
   output wire bnk_hst_done;
-  output reg [NUM_CHANNELS-1:0] bnk_busy;
+  output reg [NUM_CHANNELS-1:0] bnk_busy_next;
 
   integer                   m;
   integer                   c;
@@ -79,8 +79,6 @@ module mlg_bank #(
   reg                       bnk_valid_s5;
   reg     [       OP_W-1:0] bnk_op_s5;
   reg     [      SRC_W-1:0] bnk_src_s5;
-  reg                       bnk_valid_s6;
-  reg     [      SRC_W-1:0] bnk_src_s6;
   reg                       bnk_we_s6;
   reg                       bnk_host_s6;
   reg                       bnk_hst_done_s7;
@@ -178,8 +176,6 @@ module mlg_bank #(
       bnk_valid_s5    <= 1'b0;
       bnk_op_s5       <= OP_LOOKUP;
       bnk_src_s5      <= SRC_NONE;
-      bnk_valid_s6    <= 1'b0;
-      bnk_src_s6      <= SRC_NONE;
       bnk_we_s6       <= 1'b0;
       bnk_host_s6     <= 1'b0;
       bnk_hst_done_s7 <= 1'b0;
@@ -199,8 +195,6 @@ module mlg_bank #(
       bnk_valid_s5    <= bnk_valid_s4;
       bnk_op_s5       <= bnk_op_s4;
       bnk_src_s5      <= bnk_src_s4;
-      bnk_valid_s6    <= bnk_wr_valid | (bnk_valid_s5 & bnk_rmw_s5);
-      bnk_src_s6      <= bnk_wr_valid ? bnk_wr_src : bnk_src_s5;
       bnk_we_s6       <= bnk_wr_valid | bnk_write_back_s5;
       bnk_host_s6     <= bnk_wr_valid & bnk_wr_host;
       bnk_hst_done_s7 <= bnk_host_s6;
@@ -320,12 +314,15 @@ module mlg_bank #(
 
   assign bnk_hst_done = bnk_hst_done_s7;
 
-  // Channels with an access between grant and landing or response
+  // Channels with an access between grant and landing or response, one
+  // cycle ahead: the stages that will hold an access after the next edge
   always @(*) begin
     for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
-      bnk_busy[c] = (bnk_valid_s1 & (bnk_src_s1 == c[SRC_W-1:0])) | (bnk_valid_s2 & (bnk_src_s2 == c[SRC_W-1:0])) |
+      bnk_busy_next[c] = (bnk_rd_valid & (bnk_rd_src == c[SRC_W-1:0])) |
+          (bnk_valid_s1 & (bnk_src_s1 == c[SRC_W-1:0])) | (bnk_valid_s2 & (bnk_src_s2 == c[SRC_W-1:0])) |
           (bnk_valid_s3 & (bnk_src_s3 == c[SRC_W-1:0])) | (bnk_valid_s4 & (bnk_src_s4 == c[SRC_W-1:0])) |
-          (bnk_valid_s5 & (bnk_src_s5 == c[SRC_W-1:0])) | (bnk_valid_s6 & (bnk_src_s6 == c[SRC_W-1:0]));
+          (bnk_wr_valid & (bnk_wr_src == c[SRC_W-1:0])) |
+          (bnk_valid_s5 & bnk_rmw_s5 & (bnk_src_s5 == c[SRC_W-1:0]));
     end
   end
 

@@ -81,7 +81,7 @@ module mlg_memory #(
   output wire [NUM_BANKS*DATA_W-1:0] hst_rsp_data;
   output wire [NUM_BANKS-1:0] hst_rsp_corrected;
   output wire [NUM_BANKS-1:0] hst_rsp_uncorrectable;
-  output reg [NUM_CHANNELS-1:0] mem_ch_busy;
+  output wire [NUM_CHANNELS-1:0] mem_ch_busy;
 
   reg     [               WHEEL_W-1:0] mem_cycle_r;
   reg     [               TABLE_W-1:0] mem_table_r;
@@ -91,6 +91,8 @@ module mlg_memory #(
   reg                                  mem_owner_scrub_r;
   reg                                  mem_owner_host_r;
   wire    [NUM_BANKS*NUM_CHANNELS-1:0] mem_bank_busy;
+  reg     [          NUM_CHANNELS-1:0] mem_busy_next;
+  reg     [          NUM_CHANNELS-1:0] mem_ch_busy_r;
 
   integer                              c;
   integer                              b;
@@ -251,7 +253,7 @@ module mlg_memory #(
           .bnk_rsp_corrected    (rsp_corrected),
           .bnk_rsp_uncorrectable(rsp_uncorrectable),
           .bnk_hst_done         (hst_done),
-          .bnk_busy             (mem_bank_busy[bank*NUM_CHANNELS+:NUM_CHANNELS])
+          .bnk_busy_next        (mem_bank_busy[bank*NUM_CHANNELS+:NUM_CHANNELS])
       );
 
       // Scrubber and host responses
@@ -266,14 +268,27 @@ module mlg_memory #(
     end
   endgenerate
 
-  // Busy channels over all banks
+  // Busy channels over all banks. The banks give their state one cycle
+  // ahead, so the flop holds exactly the busy state of this cycle, and the
+  // host's refusal logic starts from a flop instead of the bank pipelines
+  // spread over the die.
   always @(*) begin
-    mem_ch_busy = {NUM_CHANNELS{1'b0}};
+    mem_busy_next = {NUM_CHANNELS{1'b0}};
     for (b = 0; b < NUM_BANKS; b = b + 1) begin
       for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
-        mem_ch_busy[c] = mem_ch_busy[c] | mem_bank_busy[b*NUM_CHANNELS+c];
+        mem_busy_next[c] = mem_busy_next[c] | mem_bank_busy[b*NUM_CHANNELS+c];
       end
     end
   end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mem_ch_busy_r <= {NUM_CHANNELS{1'b0}};
+    end else begin
+      mem_ch_busy_r <= mem_busy_next;
+    end
+  end
+
+  assign mem_ch_busy = mem_ch_busy_r;
 
 endmodule
