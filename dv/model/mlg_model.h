@@ -92,6 +92,7 @@ struct TileTrace {
   BandHash hash;
   int score = 0;
   bool invalid = false;
+  bool encoder_invalid = false;  // parity error or uncorrectable weight row
   bool inserted = false;
   int active_half = 0;
   bool shadow_on = false;
@@ -133,6 +134,20 @@ struct FlightOracle {
   // the acceptance of pixel (W - 1, 15)
   std::function<bool(uint32_t frame, uint64_t edge)> limit_drop;
   std::function<bool(uint32_t frame, int tile_row, uint64_t edge)> encoder_overrun;
+  // Tiles that the test made invalid with a parity error inside the encoder
+  std::function<bool(uint32_t frame, int tile_col, int tile_row)> encoder_invalid;
+};
+
+// Bounds of the weight memory logic, in cycles
+constexpr uint64_t kWeightCmdCycles = 8;
+constexpr uint64_t kWeightFillCycles = 80;
+constexpr uint64_t kWeightWalkCycles = 8192;
+constexpr int kWeightDataRegs = 5;
+
+// One stored weight row: data bits 151:0 and check bits 160:152
+struct WeightWord {
+  Conv2Row data;
+  uint16_t check = 0;
 };
 
 class TokenBucket {
@@ -199,6 +214,25 @@ class Model {
   // A TMR vote corrected one disagreeing copy
   void tmr_fix();
 
+  // Weight memory upsets: bit 0..151 data, 152..160 check bits. Every
+  // upset is found by a reader within the walk bound, so counts and the
+  // ERROR status are checked once that bound has passed, or earlier once the
+  // test has seen the upset found (weight_settle).
+  void weight_flip(int ch, int row, int bit);
+  void weight_settle(int ch);
+  bool weight_settled(int ch) const { return now_ >= chan_[ch].weight_settle_at; }
+  uint64_t weight_settle_edge(int ch) const { return chan_[ch].weight_settle_at; }
+  // What the weight SRAM of the channel should hold once every found row is
+  // written back
+  const WeightWord& weight_stored(int ch, int row) const { return chan_[ch].weight_mem[row]; }
+  bool weight_row_bad(int ch, int row) const { return (chan_[ch].weight_bad >> row) & 1; }
+  // The weights conv2 uses: conv1 registers and the decoded rows
+  EncoderWeights encoder_weights(int ch) const;
+  // STATUS.WEIGHT_BUSY may be set (a fill or command may still run)
+  Tri weight_busy(int ch) const;
+  // No weight upset of any channel waits to be found
+  bool weights_quiet() const;
+
   // Frames in flight and encoder overruns; the oracle survives a reset
   void set_flight_oracle(int ch, FlightOracle oracle);
   uint64_t slot_table() const { return slot_table_; }
@@ -257,7 +291,6 @@ class Model {
     int height = 16;
     int part_base = 0;
     int part_size = 0;
-    uint32_t proj_seed = 0;
     uint32_t hash_seed = 0;
     int bands = 8;
     int k = 4;
@@ -273,6 +306,29 @@ class Model {
     int apid = 0;
     uint32_t watchdog = 0x100000;
     std::array<uint32_t, kDeadEntries> dead{};
+
+    // encoder block
+    std::array<uint16_t, kConv1Filters> kernel{};
+    std::array<uint32_t, kConv1Filters> t1{};  // 21-bit field as written
+    uint32_t weight_seed = 0;
+    int weight_row = 0;
+    std::array<uint32_t, kWeightDataRegs> weight_data{};
+    bool read_error = false;
+    std::array<WeightWord, kConv2Filters> weight_mem{};
+    uint64_t weight_bad = 0;
+    uint32_t weight_corrected = 0, weight_uncorrectable = 0, parity_errors = 0;
+    // a fill or command may run up to this edge, and a READ load WEIGHT_DATA
+    uint64_t weight_busy_until = 0;
+    uint64_t weight_read_until = 0;
+    // rows with upsets not yet decoded, and the edge of their last upset
+    uint64_t weight_upset_rows = 0;
+    uint64_t weight_upset_edge = 0;
+    // counts and ERROR are certain from this edge on; rows upset since
+    // the counts were last certain
+    uint64_t weight_settle_at = 0;
+    uint64_t weight_open_rows = 0;
+    // a row was rewritten before its upset was certainly found
+    bool weight_count_unknown = false;
 
     // counters
     uint32_t short_lines = 0, long_lines = 0, missing_sof = 0, sof_in_frame = 0, early_eof = 0, late_eof = 0;
@@ -339,7 +395,7 @@ class Model {
   void end_frame(int ch, uint64_t edge);
   void tile_row_done(int ch);
   void learn_boundary(int ch);
-  void process_tile(int ch, int col, int row, const TileFeatures& f);
+  void process_tile(int ch, int col, int row, const TileFeatures& f, bool encoder_invalid);
   void process_marker(int ch, uint64_t edge, bool aborted, bool watchdog, bool overrun = false);
   int half_row(int ch, int half, uint32_t idx) const;
 
@@ -356,6 +412,11 @@ class Model {
   void set_err(int cause);
   void update_bucket_settings(uint64_t edge, int ch);
   void count_ecc(Ecc status, uint32_t* corrected, uint32_t* uncorrectable);
+  void write_encoder(uint64_t edge, int ch, uint32_t offset, uint32_t data, bool seen_slverr);
+  Expect read_encoder(int ch, uint32_t offset) const;
+  void weight_command(uint64_t edge, int ch, uint32_t command);
+  void weight_rewrite(int ch, uint64_t rows);
+  void decode_weight_upsets(int ch);
 
   Build build_;
   Memory mem_;

@@ -22,8 +22,11 @@ enum ErrCause {
   kErrWatchdog,
   kErrConfig,
   kErrAxi,
-  kErrDrop
+  kErrDrop,
+  kErrEncoder
 };
+
+constexpr uint32_t kErrCauses = 0x3FF;
 
 void inc(uint32_t& counter) {
   if (counter < 0xFFFF) ++counter;
@@ -39,6 +42,15 @@ std::string hex(uint64_t v) {
   char buf[32];
   std::snprintf(buf, sizeof buf, "0x%llx", static_cast<unsigned long long>(v));
   return buf;
+}
+
+int popcount64(uint64_t v) { return static_cast<int>(std::bitset<64>(v).count()); }
+
+WeightWord fill_word(uint32_t seed, int g) {
+  WeightWord w;
+  w.data = fill_row(seed, g);
+  w.check = weight_check(w.data);
+  return w;
 }
 
 }  // namespace
@@ -139,8 +151,12 @@ void Model::reset(uint64_t edge) {
     Channel fresh;
     fresh.part_size = size_code;
     fresh.part_base = c << size_code;
-    fresh.proj_seed = 0x5EED0000u + c;
     fresh.hash_seed = 0x4A5B0000u + c;
+    for (int f = 0; f < kConv1Filters; ++f) fresh.kernel[f] = kResetKernels[f];
+    fresh.weight_seed = 0x3B1D0000u + static_cast<uint32_t>(c);
+    for (int g = 0; g < kConv2Filters; ++g) fresh.weight_mem[g] = fill_word(fresh.weight_seed, g);
+    // the fill starts when the core leaves reset, two edges after the release
+    fresh.weight_busy_until = edge + 2 + kWeightFillCycles + 1;
     fresh.apid = 0x100 + c;
     chan_[c] = std::move(fresh);
     chan_[c].bucket.reset(chan_[c].token_depth, edge);
@@ -172,6 +188,7 @@ void Model::sync(uint64_t edge) {
     check_watchdog(ch, edge);
     chan_[ch].bucket.run_to(edge);
     settle(ch);
+    if (chan_[ch].weight_upset_rows && edge > chan_[ch].weight_upset_edge) decode_weight_upsets(ch);
   }
 }
 
@@ -364,6 +381,8 @@ void Model::tile_row_done(int ch) {
   Channel& c = chan_[ch];
   const int tile_row = c.y / 16 - 1;
   const int w = c.frame_w;
+  const EncoderWeights weights = encoder_weights(ch);
+  const FlightOracle& oracle = oracle_[ch];
   for (int col = 0; col < w / 16; ++col) {
     TilePixels tile;
     for (int r = 0; r < 16; ++r)
@@ -372,7 +391,13 @@ void Model::tile_row_done(int ch) {
         tile.value[r][x] = c.row_pixels[at];
         tile.sat[r][x] = c.row_sat[at] != 0;
       }
-    process_tile(ch, col, tile_row, encode_tile(tile, c.proj_seed));
+    // conv2 reads every row for every tile, so one uncorrectable row spoils them all
+    const bool parity = oracle.encoder_invalid && oracle.encoder_invalid(c.frame_starts - 1, col, tile_row);
+    if (parity) {
+      inc(c.parity_errors);
+      set_err(kErrEncoder);
+    }
+    process_tile(ch, col, tile_row, encode_tile(tile, weights), parity || c.weight_bad != 0);
   }
 }
 
@@ -419,7 +444,7 @@ void Model::learn_boundary(int ch) {
   c.shadow_on = c.holdoff == 0;
 }
 
-void Model::process_tile(int ch, int col, int row, const TileFeatures& f) {
+void Model::process_tile(int ch, int col, int row, const TileFeatures& f, bool encoder_invalid) {
   Channel& c = chan_[ch];
   if (c.boundary_pending) {
     learn_boundary(ch);
@@ -439,7 +464,7 @@ void Model::process_tile(int ch, int col, int row, const TileFeatures& f) {
   const int n = c.bands;
   uint64_t bits[kMaxBands] = {};
   bool present[kMaxBands] = {};
-  bool invalid = false;
+  bool invalid = encoder_invalid;
   int missing = 0;
   for (int b = 0; b < n; ++b) {
     for (int m = 0; m < c.k; ++m) bits[b] |= 1ull << t.hash.pos[b][m];
@@ -452,6 +477,7 @@ void Model::process_tile(int ch, int col, int row, const TileFeatures& f) {
   }
   t.score = missing;
   t.invalid = invalid;
+  t.encoder_invalid = encoder_invalid;
 
   // insert
   const FrameCfg& cfg = c.frame_cfg;
@@ -785,6 +811,7 @@ Tri Model::ctrl_refused(int ch, uint32_t data) const {
     if (init_done_ == Tri::No) refused = Tri::Yes;
     if (init_done_ == Tri::Either) refused = tri_or(refused, Tri::Either);
     refused = tri_or(refused, channel_busy(ch));
+    refused = tri_or(refused, weight_busy(ch));
     if (!partition_usable(ch, &overlap)) refused = Tri::Yes;
     refused = tri_or(refused, overlap);
   }
@@ -827,6 +854,10 @@ void Model::apb_write(uint64_t edge, uint32_t addr, uint32_t data, bool seen_slv
     write_global(addr, data, seen_slverr);
     return;
   }
+  if (addr >= 0x800 && addr < 0x800 + 0x100u * build_.channels) {
+    write_encoder(edge, static_cast<int>((addr - 0x800) >> 8), addr & 0xFF, data, seen_slverr);
+    return;
+  }
   const int ch = static_cast<int>((addr - 0x100) >> 8);
   if (ch >= build_.channels) {
     if (seen_slverr) error("APB write to absent channel block " + hex(addr) + " answered with PSLVERR");
@@ -856,10 +887,10 @@ void Model::write_global(uint32_t offset, uint32_t data, bool seen_slverr) {
       }
       return;
     case 0x20:
-      if (resolve(refused, seen_slverr, addr, data)) irq_err_status_ &= ~(data & 0x1FF);
+      if (resolve(refused, seen_slverr, addr, data)) irq_err_status_ &= ~(data & kErrCauses);
       return;
     case 0x24:
-      if (resolve(refused, seen_slverr, addr, data)) irq_err_enable_ = data & 0x1FF;
+      if (resolve(refused, seen_slverr, addr, data)) irq_err_enable_ = data & kErrCauses;
       return;
     case 0x28:
       if (resolve(refused, seen_slverr, addr, data)) irq_evt_status_ &= ~(data & 0xFF);
@@ -952,10 +983,6 @@ void Model::write_channel(uint64_t edge, int ch, uint32_t offset, uint32_t data,
       }
       return;
     }
-    case 0x10:
-      refused = locked;
-      if (resolve(refused, seen_slverr, addr, data)) c.proj_seed = data;
-      return;
     case 0x14:
       refused = locked;
       if (resolve(refused, seen_slverr, addr, data)) c.hash_seed = data;
@@ -1032,6 +1059,8 @@ Expect Model::apb_expect(uint32_t addr) const {
   addr &= 0xFFF;
   if (addr & 3) return {0, 0xFFFFFFFF};
   if (addr < 0x100) return read_global(addr);
+  if (addr >= 0x800 && addr < 0x800 + 0x100u * build_.channels)
+    return read_encoder(static_cast<int>((addr - 0x800) >> 8), addr & 0xFF);
   const int ch = static_cast<int>((addr - 0x100) >> 8);
   if (ch >= build_.channels) return {0, 0xFFFFFFFF};
   return read_channel(ch, addr & 0xFF);
@@ -1071,7 +1100,12 @@ Expect Model::read_global(uint32_t offset) const {
     case 0x10: return {slot_next_low_, all};
     case 0x14: return {static_cast<uint32_t>(slot_table_ >> 32), all};
     case 0x18: return {scrub_interval_ | (scrub_enable_ ? 1u << 16 : 0), all};
-    case 0x20: return {irq_err_status_, if_quiet};
+    case 0x20: {
+      // weight upsets set CORRECTED and ENCODER when a reader finds them
+      Expect e{irq_err_status_, if_quiet};
+      if (!weights_quiet()) e.mask &= ~((1u << kErrCorrected) | (1u << kErrEncoder));
+      return e;
+    }
     case 0x24: return {irq_err_enable_, all};
     case 0x28: return {irq_evt_status_, if_quiet};
     case 0x2C: return {irq_evt_enable_, all};
@@ -1119,11 +1153,11 @@ Expect Model::read_channel(int ch, uint32_t offset) const {
         e.value |= 2u | 32u;
         e.mask |= 2u | 32u;
       }
+      if (weight_busy(ch) != Tri::No) e.mask &= ~0x100u;
       return e;
     }
     case 0x08: return {static_cast<uint32_t>(c.width | (c.height << 16)), all};
     case 0x0C: return {static_cast<uint32_t>(c.part_base | (c.part_size << 8)), all};
-    case 0x10: return {c.proj_seed, all};
     case 0x14: return {c.hash_seed, all};
     case 0x18: return {static_cast<uint32_t>(c.bands | (c.k << 8)), all};
     case 0x1C: return {static_cast<uint32_t>(c.sat_level | (c.fill << 16)), all};
@@ -1146,6 +1180,226 @@ Expect Model::read_channel(int ch, uint32_t offset) const {
     case 0xA4: return pair(c.insert_corr, c.insert_unc);
     case 0xA8: return {0, 0};
     case 0xAC: return pair(c.swaps, c.deferred);
+    default: return {0, all};
+  }
+}
+
+// ---------------------------------------------------------------------------
+// Encoder block and weight memory
+
+namespace {
+
+int bit_of(const Conv2Row& row, int bit) {
+  if (bit < kMapBits) return static_cast<int>((row.w[bit / 64] >> (bit % 64)) & 1);
+  return (row.t2 >> (bit - kMapBits)) & 1;
+}
+
+uint32_t row_field(const Conv2Row& row, int first) {
+  uint32_t v = 0;
+  for (int i = 0; i < 32 && first + i < kMapBits + 8; ++i) v |= static_cast<uint32_t>(bit_of(row, first + i)) << i;
+  return v;
+}
+
+}  // namespace
+
+Tri Model::weight_busy(int ch) const { return now_ <= chan_[ch].weight_busy_until ? Tri::Either : Tri::No; }
+
+bool Model::weights_quiet() const {
+  for (int ch = 0; ch < build_.channels; ++ch)
+    if (!weight_settled(ch) || chan_[ch].weight_upset_rows) return false;
+  return true;
+}
+
+EncoderWeights Model::encoder_weights(int ch) const {
+  const Channel& c = chan_[ch];
+  EncoderWeights w{};
+  for (int f = 0; f < kConv1Filters; ++f) {
+    w.kernel[f] = c.kernel[f];
+    // sign-extend the 21-bit threshold
+    w.t1[f] = static_cast<int32_t>(c.t1[f] << 11) >> 11;
+  }
+  for (int g = 0; g < kConv2Filters; ++g) {
+    // an uncorrectable row keeps its stored bits; such tiles are invalid
+    Conv2Row row = c.weight_mem[g].data;
+    weight_decode(row, c.weight_mem[g].check);
+    w.rows[g] = row;
+  }
+  return w;
+}
+
+void Model::weight_flip(int ch, int row, int bit) {
+  Channel& c = chan_.at(ch);
+  WeightWord& w = c.weight_mem.at(row);
+  if (bit < kMapBits)
+    w.data.w[bit / 64] ^= uint64_t{1} << (bit % 64);
+  else if (bit < kMapBits + 8)
+    w.data.t2 ^= 1 << (bit - kMapBits);
+  else if (bit < kMapBits + 8 + 9)
+    w.check ^= static_cast<uint16_t>(1u << (bit - kMapBits - 8));
+  else
+    error("test: weight bit " + std::to_string(bit) + " out of range");
+
+  // every row is read within the walk bound; a queued write-back of another
+  // row can hold a single error back for one more pass
+  if (!((c.weight_upset_rows >> row) & 1)) c.weight_settle_at = std::max(c.weight_settle_at, now_) + kWeightWalkCycles;
+  c.weight_upset_rows |= uint64_t{1} << row;
+  c.weight_open_rows |= uint64_t{1} << row;
+  c.weight_upset_edge = now_;
+}
+
+void Model::decode_weight_upsets(int ch) {
+  Channel& c = chan_[ch];
+  for (int g = 0; g < kConv2Filters; ++g) {
+    if (!((c.weight_upset_rows >> g) & 1)) continue;
+    WeightWord& w = c.weight_mem[g];
+    Conv2Row row = w.data;
+    const int status = weight_decode(row, w.check);
+    if (status == 1) {
+      // found by some reader, queued and written back corrected
+      w.data = row;
+      w.check = weight_check(row);
+      inc(c.weight_corrected);
+      set_err(kErrCorrected);
+    } else if (status == 2 && !((c.weight_bad >> g) & 1)) {
+      c.weight_bad |= uint64_t{1} << g;
+      inc(c.weight_uncorrectable);
+      set_err(kErrEncoder);
+    }
+  }
+  c.weight_upset_rows = 0;
+}
+
+void Model::weight_settle(int ch) {
+  Channel& c = chan_[ch];
+  decode_weight_upsets(ch);
+  c.weight_settle_at = std::min(c.weight_settle_at, now_);
+  c.weight_open_rows = 0;
+}
+
+void Model::weight_rewrite(int ch, uint64_t rows) {
+  Channel& c = chan_[ch];
+  if (!weight_settled(ch) && (c.weight_open_rows & rows)) {
+    // the row may be rewritten before or after a reader found its upset
+    c.weight_count_unknown = true;
+  }
+  c.weight_open_rows &= ~rows;
+  c.weight_bad &= ~rows;
+}
+
+void Model::weight_command(uint64_t edge, int ch, uint32_t command) {
+  Channel& c = chan_[ch];
+  if (c.weight_upset_rows) decode_weight_upsets(ch);
+  const uint64_t row_bit = uint64_t{1} << c.weight_row;
+  switch (command) {
+    case 1: {
+      Conv2Row row;
+      row.w[0] = c.weight_data[0] | (static_cast<uint64_t>(c.weight_data[1]) << 32);
+      row.w[1] = c.weight_data[2] | (static_cast<uint64_t>(c.weight_data[3]) << 32);
+      row.w[2] = c.weight_data[4] & 0xFFFF;
+      row.t2 = static_cast<int>((c.weight_data[4] >> 16) & 0xFF);
+      weight_rewrite(ch, row_bit);
+      c.weight_mem[c.weight_row].data = row;
+      c.weight_mem[c.weight_row].check = weight_check(row);
+      c.weight_busy_until = edge + kWeightCmdCycles + 1;
+      return;
+    }
+    case 2: {
+      const WeightWord& w = c.weight_mem[c.weight_row];
+      Conv2Row row = w.data;
+      const int status = weight_decode(row, w.check);
+      if (status == 2) {
+        row = w.data;
+        if (!(c.weight_bad & row_bit)) {
+          c.weight_bad |= row_bit;
+          inc(c.weight_uncorrectable);
+          set_err(kErrEncoder);
+        }
+      }
+      c.read_error = status == 2;
+      for (int i = 0; i < kWeightDataRegs; ++i) c.weight_data[i] = row_field(row, 32 * i);
+      c.weight_busy_until = edge + kWeightCmdCycles + 1;
+      c.weight_read_until = c.weight_busy_until;
+      return;
+    }
+    case 4:
+      weight_rewrite(ch, ~uint64_t{0});
+      for (int g = 0; g < kConv2Filters; ++g) c.weight_mem[g] = fill_word(c.weight_seed, g);
+      c.weight_busy_until = edge + kWeightFillCycles + 1;
+      return;
+    default:
+      return;
+  }
+}
+
+void Model::write_encoder(uint64_t edge, int ch, uint32_t offset, uint32_t data, bool seen_slverr) {
+  Channel& c = chan_[ch];
+  const uint32_t addr = 0x800 + 0x100 * ch + offset;
+  const Tri locked = tri_or(channel_busy(ch), weight_busy(ch));
+  Tri refused = locked;
+
+  if (offset < 0x20) {
+    if (resolve(refused, seen_slverr, addr, data)) {
+      c.kernel[2 * (offset / 4)] = static_cast<uint16_t>(data & 0x1FF);
+      c.kernel[2 * (offset / 4) + 1] = static_cast<uint16_t>((data >> 16) & 0x1FF);
+    }
+    return;
+  }
+  if (offset < 0x60) {
+    if (resolve(refused, seen_slverr, addr, data)) c.t1[(offset - 0x20) / 4] = data & 0x1FFFFF;
+    return;
+  }
+  if (offset >= 0x68 && offset < 0x7C) {
+    const int i = static_cast<int>((offset - 0x68) / 4);
+    if (resolve(refused, seen_slverr, addr, data)) c.weight_data[i] = i == 4 ? data & 0xFFFFFF : data;
+    return;
+  }
+  switch (offset) {
+    case 0x60:
+      if (resolve(refused, seen_slverr, addr, data)) c.weight_seed = data;
+      return;
+    case 0x64:
+      if (resolve(refused, seen_slverr, addr, data)) c.weight_row = static_cast<int>(data & 0x3F);
+      return;
+    case 0x7C: {
+      const uint32_t command = data & 7;
+      if (popcount64(command) > 1) refused = Tri::Yes;
+      if (resolve(refused, seen_slverr, addr, data) && command) weight_command(edge, ch, command);
+      return;
+    }
+    default:
+      // whether the block's lock also answers writes of its read-only and
+      // unused offsets is left open
+      if (locked != Tri::No) refused = Tri::Either;
+      resolve(refused, seen_slverr, addr, data);
+      return;
+  }
+}
+
+Expect Model::read_encoder(int ch, uint32_t offset) const {
+  const Channel& c = chan_[ch];
+  const uint32_t all = 0xFFFFFFFF;
+  const bool reading = now_ <= c.weight_read_until;
+  if (offset < 0x20) {
+    const int f = 2 * static_cast<int>(offset / 4);
+    return {static_cast<uint32_t>(c.kernel[f]) | (static_cast<uint32_t>(c.kernel[f + 1]) << 16), all};
+  }
+  if (offset < 0x60) return {c.t1[(offset - 0x20) / 4], all};
+  if (offset >= 0x68 && offset < 0x7C) return {c.weight_data[(offset - 0x68) / 4], reading ? 0 : all};
+  switch (offset) {
+    case 0x60: return {c.weight_seed, all};
+    case 0x64: return {static_cast<uint32_t>(c.weight_row), all};
+    case 0x80: {
+      Expect e{(c.weight_bad ? 1u : 0) | (c.read_error ? 2u : 0), all};
+      if (!weight_settled(ch) || c.weight_upset_rows) e.mask &= ~1u;
+      if (reading) e.mask &= ~2u;
+      return e;
+    }
+    case 0x84: {
+      Expect e{c.weight_corrected | (c.weight_uncorrectable << 16), all};
+      if (!weight_settled(ch) || c.weight_upset_rows || c.weight_count_unknown) e.mask = 0;
+      return e;
+    }
+    case 0x88: return {c.parity_errors, quiet_ ? all : 0};
     default: return {0, all};
   }
 }

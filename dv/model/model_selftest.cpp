@@ -1,4 +1,5 @@
 // Hand-worked checks of the reference model; --dump feeds crosscheck.py
+#include <bitset>
 #include <cstdio>
 #include <cstring>
 #include <functional>
@@ -46,32 +47,97 @@ uint64_t enable_channel(Model& m, int ch, uint64_t edge, uint32_t ctrl_extra = 0
   return edge + 2;
 }
 
+int row_ones(const Conv2Row& row) {
+  return static_cast<int>(std::bitset<64>(row.w[0]).count() + std::bitset<64>(row.w[1]).count() +
+                          std::bitset<64>(row.w[2] & 0xFFFF).count());
+}
+
+void set_map_bit(Conv2Row& row, int m) { row.w[m / 64] |= uint64_t{1} << (m % 64); }
+
+TilePixels edge_tile(uint16_t dark, uint16_t bright) {
+  TilePixels t{};
+  for (int r = 0; r < 16; ++r)
+    for (int c = 0; c < 16; ++c) t.value[r][c] = c >= 8 ? bright : dark;
+  return t;
+}
+
 void test_features() {
+  // flat tile: every conv1 response is zero, so T1 = 0 sets every map bit
   TilePixels flat{};
   for (int r = 0; r < 16; ++r)
     for (int c = 0; c < 16; ++c) {
       flat.value[r][c] = 0x7A0;
       flat.sat[r][c] = (r == 3);
     }
-  TileFeatures f = encode_tile(flat, 0x1234);
-  check(f.sig == 0, "flat tile has an all-zero signature");
+  EncoderWeights w = reset_weights(0x1234);
+  uint64_t ones = 0, zeros = 0;
+  for (int g = 0; g < kConv2Filters; ++g) {
+    if (row_ones(w.rows[g]) >= 72) ones |= uint64_t{1} << g;
+    if (144 - row_ones(w.rows[g]) >= 72) zeros |= uint64_t{1} << g;
+  }
+  TileFeatures f = encode_tile(flat, w);
+  check(f.sig == ones, "flat tile: bit g set when row g holds 72 ones or more");
   check(f.bright == 7, "flat tile 0x7A0 has brightness 7");
   check(f.satcnt == 16, "one saturated line counts 16");
+  for (int i = 0; i < kConv1Filters; ++i) w.t1[i] = 1;
+  check(encode_tile(flat, w).sig == zeros, "flat tile, T1 = 1: bit g set when row g holds 72 zeros or more");
 
-  // A single bright column: P[i] = 16v (15 M[i][c0] - sum of the others)
-  TilePixels col{};
-  for (int r = 0; r < 16; ++r) col.value[r][5] = 100;
-  f = encode_tile(col, 77);
-  const auto rows = prng_rows<16>(77);
-  uint64_t expect = 0;
-  for (int i = 0; i < 64; ++i) {
-    int others = 0;
-    for (int c = 0; c < 16; ++c)
-      if (c != 5) others += ((rows[c] >> i) & 1) ? -1 : 1;
-    const int own = ((rows[5] >> i) & 1) ? -1 : 1;
-    if (15 * own - others > 0) expect |= 1ull << i;
+  // Vertical edge between block columns 3 and 4 (block sums 0 and 4v).
+  // Filter 3 (+1 on the right column, Sw = -3) gives a = 36 x2 - 18 x0 - 18 x1
+  // over the window's columns: 144v at c = 2, 72v at c = 3, zero elsewhere.
+  const int v = 1000;
+  const TilePixels edge = edge_tile(0, v);
+  EncoderWeights e{};
+  for (int i = 0; i < kConv1Filters; ++i) {
+    e.kernel[i] = 0x124;
+    e.t1[i] = 0xFFFFF;  // above any response
   }
-  check(f.sig == expect, "single column tile signature");
+  e.t1[3] = 1;
+  for (int g = 0; g < kConv2Filters; ++g) {
+    e.rows[g] = Conv2Row{};
+    e.rows[g].t2 = 144;
+    if (g % 2 == 0)
+      for (int m : {19, 67, 115}) set_map_bit(e.rows[g], m);
+  }
+  TileDetail d{};
+  f = encode_tile(edge, e, &d);
+  bool c_ok = true;
+  for (int r = 0; r < 6; ++r)
+    for (int c = 0; c < 6; ++c) c_ok = c_ok && d.c[3][r][c] == (c == 2 || c == 3);
+  check(c_ok, "edge tile: filter 3 fires at window columns 2 and 3 only");
+  check(d.x[0][3] == 0 && d.x[7][4] == 4 * v, "edge tile block sums");
+  check(d.map[0] == (1ull << 19) && d.map[1] == ((1ull << 3) | (1ull << 51)) && d.map[2] == 0,
+        "edge tile map holds bits 19, 67 and 115");
+  check(f.sig == 0x5555555555555555ull, "edge tile: the even rows match the map exactly");
+  check(d.p[0] == 144 && d.p[1] == 141, "conv2 responses 144 and 141");
+  check(encode_tile(flat, e).sig == 0xAAAAAAAAAAAAAAAAull, "flat tile: only the all-zero rows match");
+  check(encode_tile(edge_tile(700, 700 + v), e).sig == f.sig, "a constant offset changes nothing");
+
+  // a >= T1 exactly at the threshold
+  e.t1[3] = 72 * v;
+  encode_tile(edge, e, &d);
+  check(d.c[3][0][3] && d.c[3][5][2], "threshold equal to the response fires");
+  e.t1[3] = 72 * v + 1;
+  encode_tile(edge, e, &d);
+  check(!d.c[3][0][3] && d.c[3][0][2], "threshold one above the response does not");
+  e.t1[3] = -(1 << 20);
+  encode_tile(flat, e, &d);
+  check(d.c[3][1][1], "most negative threshold always fires");
+
+  // Equal weights give a = 0 everywhere, so the bit is 1 exactly when T1 <= 0
+  e.kernel[3] = 0x1FF;
+  e.t1[3] = 0;
+  encode_tile(edge, e, &d);
+  check(d.c[3][4][4] && d.c[3][0][0], "all +1 kernel with T1 = 0 fires everywhere");
+  e.t1[3] = 1;
+  encode_tile(edge, e, &d);
+  check(!d.c[3][4][2] && !d.c[3][0][3], "all +1 kernel with T1 = 1 never fires");
+
+  // T2 of 0 always gives 1, above 144 always 0
+  e.rows[1].t2 = 0;
+  e.rows[0].t2 = 145;
+  f = encode_tile(edge, e);
+  check((f.sig & 3) == 2, "T2 = 0 always fires, T2 = 145 never");
 
   // Zero signature and brightness: every band key is zero, so H = 0
   BandHash h = hash_tile(0, 0, 99, 8, 5);
@@ -87,6 +153,155 @@ void test_features() {
   check(h.idx[3] == 0, "bands past n are zero");
 
   check(prng_seed(0x12345678) == 0xEDCBA98712345678ull, "seed padding");
+}
+
+void test_weight_code() {
+  // fill: row g from r(3g + 1) to r(3g + 3)
+  const auto r = prng_rows<192>(0xC0FFEE);
+  bool fill_ok = true;
+  for (int g = 0; g < kConv2Filters; ++g) {
+    const Conv2Row row = fill_row(0xC0FFEE, g);
+    fill_ok = fill_ok && row.w[0] == r[3 * g] && row.w[1] == r[3 * g + 1] && row.w[2] == (r[3 * g + 2] & 0xFFFF) &&
+              row.t2 == 72;
+  }
+  check(fill_ok, "fill rows from the generator, T2 = 72");
+  const EncoderWeights reset = reset_weights(5);
+  check(reset.kernel[0] == 0x007 && reset.kernel[9] == 0x1EF && reset.kernel[15] == 0x0BA && reset.t1[7] == 0,
+        "reset kernels and thresholds");
+
+  // columns: the 84 weight-3 values, then weight-5 values from 0x01F; the
+  // 68th weight-5 value is 0x100 plus the 12th weight-4 byte (0x36)
+  check(weight_column(0) == 0x007 && weight_column(1) == 0x00B && weight_column(83) == 0x1C0, "weight-3 columns");
+  check(weight_column(84) == 0x01F && weight_column(85) == 0x02F && weight_column(151) == 0x136, "weight-5 columns");
+  check(weight_check(Conv2Row{}) == 0, "zero row has zero check bits");
+  Conv2Row row{};
+  row.w[0] = 3;
+  row.t2 = 0x80;
+  check(weight_check(row) == (0x007 ^ 0x00B ^ 0x136), "check bits are the XOR of the columns");
+
+  // decode: single data and check bit errors corrected, two bits not
+  const Conv2Row good = fill_row(77, 9);
+  const uint16_t code = weight_check(good);
+  for (int bit : {0, 100, 143, 150}) {
+    Conv2Row bad = good;
+    set_row_bit(bad, bit, !row_bit(bad, bit));
+    const int status = weight_decode(bad, code);
+    check(status == 1 && bad.w[0] == good.w[0] && bad.w[1] == good.w[1] && bad.w[2] == good.w[2] &&
+              bad.t2 == good.t2,
+          "single data error corrected in bit " + std::to_string(bit));
+  }
+  Conv2Row copy = good;
+  check(weight_decode(copy, code ^ 0x100) == 1 && copy.w[1] == good.w[1], "check bit error");
+  copy = good;
+  set_row_bit(copy, 3, !row_bit(copy, 3));
+  check(weight_decode(copy, code ^ 0x001) == 2, "two errors are uncorrectable");
+}
+
+// Registers of the encoder block, weight commands and upsets
+void test_encoder_block() {
+  Model m(Build{4, 4096});
+  m.set_init_done(true);
+  check(m.apb_expect(0x800).value == 0x01C00007 && m.apb_expect(0x810).value == 0x01EF0010, "reset kernels");
+  check(m.apb_expect(0x860).value == 0x3B1D0000 && m.apb_expect(0xA60).value == 0x3B1D0002, "reset weight seeds");
+  check(m.apb_expect(0x110).value == 0 && m.apb_expect(0x110).mask == 0xFFFFFFFF, "offset 0x10 reads zero");
+  check(m.apb_expect(0xC00).value == 0 && m.apb_expect(0x7FC).value == 0, "between and past the blocks read zero");
+  check(m.weight_busy(0) == Tri::Either && m.ctrl_refused(0, 1) == Tri::Either, "the fill runs after reset");
+  m.sync(200);
+  check(m.weight_busy(0) == Tri::No && m.ctrl_refused(0, 1) == Tri::No, "fill done within its bound");
+  check((m.apb_expect(0x104).mask & 0x100) != 0 && (m.apb_expect(0x104).value & 0x100) == 0, "WEIGHT_BUSY low");
+
+  // write a row, stage other data, read the row back
+  uint64_t edge = 210;
+  const uint32_t data[5] = {0x11111111, 0x22222222, 0x33333333, 0x44444444, 0x00AB5555};
+  m.apb_write(edge++, 0x864, 9, false);
+  for (int i = 0; i < 5; ++i) m.apb_write(edge++, 0x868 + 4 * i, data[i], false);
+  m.apb_write(edge, 0x87C, 1, false);
+  check(m.weight_busy(0) == Tri::Either, "WRITE makes the channel weight busy");
+  edge += 20;
+  m.sync(edge);
+  const WeightWord& stored = m.weight_stored(0, 9);
+  check(stored.data.w[0] == 0x2222222211111111ull && stored.data.w[2] == 0x5555 && stored.data.t2 == 0xAB &&
+            stored.check == weight_check(stored.data),
+        "WRITE stores the staged row with its check bits");
+  for (int i = 0; i < 5; ++i) m.apb_write(edge++, 0x868 + 4 * i, 0, false);
+  m.apb_write(edge, 0x87C, 2, false);
+  edge += 20;
+  m.sync(edge);
+  check(m.apb_expect(0x868).value == data[0] && m.apb_expect(0x878).value == data[4] &&
+            m.apb_expect(0x880).value == 0,
+        "READ loads the row into WEIGHT_DATA");
+  check(m.encoder_weights(0).rows[9].t2 == 0xAB, "conv2 uses the written row");
+
+  // two command bits, and any write while enabled, are refused
+  Model wrong(Build{1, 1024});
+  wrong.sync(200);
+  wrong.apb_write(201, 0x87C, 3, false);
+  check(!wrong.errors().empty(), "two command bits must be refused");
+  m.apb_write(edge++, 0x87C, 6, true);
+  m.apb_write(edge++, 0x87C, 0, false);
+  check(m.weight_busy(0) == Tri::No, "a write of no command bit starts nothing");
+  m.apb_write(edge++, 0x100, 1, false);
+  m.apb_write(edge++, 0x804, 0x00010001, true);
+  m.apb_write(edge++, 0x87C, 0, true);
+  m.apb_write(edge++, 0x900, 0, false);  // other channels unaffected
+  m.apb_write(edge++, 0x100, 0, false);
+  m.channel_idle(0);
+  check(((m.irq_err_status() >> 6) & 1) != 0, "refusals set CONFIG");
+
+  // FILL from a new seed, ENABLE refused while it runs
+  m.apb_write(edge++, 0x860, 0xBEEF, false);
+  m.apb_write(edge, 0x87C, 4, false);
+  check(m.ctrl_refused(0, 1) == Tri::Either, "ENABLE may be refused while the fill runs");
+  edge += 90;
+  m.sync(edge);
+  check(m.ctrl_refused(0, 1) == Tri::No && m.weight_stored(0, 9).data.w[0] == fill_row(0xBEEF, 9).w[0],
+        "FILL rewrites every row");
+
+  // a single upset is counted once the walk has had time to find it
+  m.weight_flip(0, 12, 155);
+  m.sync(++edge);
+  check(m.apb_expect(0x884).mask == 0, "count open while the walk may not have reached the row");
+  edge += kWeightWalkCycles + 1;
+  m.sync(edge);
+  check(m.apb_expect(0x884).value == 1 && m.apb_expect(0x884).mask == 0xFFFFFFFF, "one correction counted");
+  check(m.weight_stored(0, 12).check == weight_check(m.weight_stored(0, 12).data), "row written back");
+  check((m.irq_err_status() >> 2) & 1, "CORRECTED cause");
+
+  // a double upset marks the row and spoils every tile until it is rewritten
+  m.weight_flip(0, 40, 1);
+  m.weight_flip(0, 40, 2);
+  m.weight_settle(0);
+  check(m.apb_expect(0x884).value == (1 | (1 << 16)) && (m.apb_expect(0x880).value & 1), "row marked");
+  check(((m.irq_err_status() >> 9) & 1) != 0, "ENCODER cause");
+  m.apb_write(edge++, 0x108, 0x00010002, false);
+  edge = enable_channel(m, 0, edge, 2);
+  feed_frame(m, 0, edge, 32, 16, [](int x, int y) { return static_cast<uint16_t>(x * 37 + y * 11); });
+  bool all_invalid = m.trace(0).size() == 2;
+  for (const auto& t : m.trace(0)) all_invalid = all_invalid && t.invalid && !t.inserted;
+  check(all_invalid, "tiles invalid while a row is marked, not inserted");
+  check(m.summaries(0).back().rec.hist[9] == 2, "invalid bin");
+  m.apb_write(edge++, 0x100, 0, false);
+  m.channel_idle(0);
+  m.apb_write(edge++, 0x864, 40, false);
+  m.apb_write(edge, 0x87C, 2, false);
+  check(m.apb_expect(0x880).value == 3, "READ of a marked row reports READ_ERROR");
+  edge += 20;
+  m.apb_write(edge, 0x87C, 1, false);
+  edge += 20;
+  m.sync(edge);
+  check(m.apb_expect(0x880).value == 2, "WRITE of the row removes the mark");
+
+  // a parity error the test reports makes that tile invalid and counts once
+  FlightOracle oracle;
+  oracle.encoder_invalid = [](uint32_t frame, int col, int row) { return frame == 1 && col == 1 && row == 0; };
+  m.set_flight_oracle(0, oracle);
+  edge = enable_channel(m, 0, edge, 2);
+  feed_frame(m, 0, edge, 32, 16, [](int x, int y) { return static_cast<uint16_t>(x * 37 + y * 11); });
+  const auto& trace = m.trace(0);
+  check(!trace[2].invalid && trace[3].invalid && trace[3].encoder_invalid, "parity tile invalid");
+  m.quiesce(edge);
+  check(m.apb_expect(0x888).value == 1 && m.apb_expect(0x888).mask == 0xFFFF'FFFF, "ENC_ERRORS.PARITY");
+  check_no_errors(m, "encoder block");
 }
 
 void test_packet() {
@@ -223,8 +438,13 @@ void test_learning() {
   Model m(Build{1, 1024});
   uint64_t edge = enable_channel(m, 0, 10, 2);  // learn
   std::mt19937 rng(5);
+  // noise at a different brightness code in each tile, because noise of one
+  // level gives signatures that share most band keys
   std::vector<uint16_t> image(64 * 64);
-  for (auto& v : image) v = rng() & 0xFFF;
+  for (int i = 0; i < 64 * 64; ++i) {
+    const int tile = (i / 16) % 4 + 4 * (i / 1024);
+    image[i] = static_cast<uint16_t>(tile * 256 + (rng() & 0xFF));
+  }
   auto pix = [&image](int x, int y) { return image[y * 64 + x]; };
   m.apb_write(edge, 0x100, 0, false);
   m.quiesce(edge + 1);
@@ -618,22 +838,34 @@ void dump_vectors() {
   std::mt19937 rng(11);
   for (int n = 0; n < 300; ++n) {
     TilePixels t{};
-    const int style = n % 3;
+    const int style = n % 4;
     for (int r = 0; r < 16; ++r)
       for (int c = 0; c < 16; ++c) {
         uint16_t v = rng() & 0xFFF;
         if (style == 1) v = static_cast<uint16_t>((c * 200 + r * 3) & 0xFFF);
         if (style == 2) v = static_cast<uint16_t>(0xFFF - (rng() & 0x3F));
+        if (style == 3) v = static_cast<uint16_t>(((c / 4 + r / 5) % 2) * 2000 + (rng() & 0xFF));
         t.value[r][c] = v;
         t.sat[r][c] = (rng() & 7) == 0;
       }
-    const uint32_t proj = rng();
+    const uint32_t wseed = rng();
     const uint32_t hseed = rng();
     const int bands = 1 + n % 8;
     const int psize = n % 6;
-    const TileFeatures f = encode_tile(t, proj);
+    EncoderWeights w = reset_weights(wseed);
+    if (n % 3 != 0) {
+      for (int f = 0; f < kConv1Filters; ++f) {
+        w.kernel[f] = static_cast<uint16_t>(rng() & 0x1FF);
+        w.t1[f] = static_cast<int32_t>(rng() % 400001) - 200000;
+      }
+      for (int g = 0; g < kConv2Filters; ++g) w.rows[g].t2 = 60 + static_cast<int>(rng() % 25);
+    }
+    const TileFeatures f = encode_tile(t, w);
     const BandHash h = hash_tile(f.sig, f.bright, hseed, bands, psize);
-    std::printf("tile %u %u %d %d", proj, hseed, bands, psize);
+    std::printf("tile %u %u %d %d", wseed, hseed, bands, psize);
+    for (int i = 0; i < kConv1Filters; ++i) std::printf(" %d", w.kernel[i]);
+    for (int i = 0; i < kConv1Filters; ++i) std::printf(" %d", w.t1[i]);
+    for (int g = 0; g < kConv2Filters; ++g) std::printf(" %d", w.rows[g].t2);
     for (int r = 0; r < 16; ++r)
       for (int c = 0; c < 16; ++c) std::printf(" %d", t.value[r][c]);
     for (int r = 0; r < 16; ++r)
@@ -642,6 +874,16 @@ void dump_vectors() {
     for (int b = 0; b < bands; ++b)
       std::printf(" %u %u %u %u %u", h.idx[b], h.pos[b][0], h.pos[b][1], h.pos[b][2], h.pos[b][3]);
     std::printf("\n");
+  }
+
+  // fill rows and their check bits
+  for (int n = 0; n < 40; ++n) {
+    const uint32_t seed = rng();
+    const int g = static_cast<int>(rng() % kConv2Filters);
+    const Conv2Row row = fill_row(seed, g);
+    std::printf("wrow %u %d 0x%llx 0x%llx 0x%llx %d %d\n", seed, g, static_cast<unsigned long long>(row.w[0]),
+                static_cast<unsigned long long>(row.w[1]), static_cast<unsigned long long>(row.w[2]), row.t2,
+                weight_check(row));
   }
 }
 
@@ -653,6 +895,8 @@ int main(int argc, char** argv) {
     return 0;
   }
   test_features();
+  test_weight_code();
+  test_encoder_block();
   test_packet();
   test_bucket();
   test_memory();
