@@ -1,6 +1,7 @@
 #include "bench.h"
 
 #include <algorithm>
+#include <cmath>
 #include <cstdio>
 #include <cstdlib>
 #include <sstream>
@@ -904,6 +905,8 @@ void Bench::drain(uint64_t timeout) {
 }
 
 void Bench::check_irqs() {
+  // the causes of a weight upset follow once a reader has found it
+  if (!model_.weights_quiet()) return;
   if (safe_possible()) {
     if (safe_certain() && (top_->irq_error || top_->irq_event)) fail("an interrupt is high at the pins under W_SAFE");
     return;
@@ -927,6 +930,29 @@ void Bench::check_sram() {
   }
 }
 
+WeightAccess& Bench::weight_sram() {
+  if (!weight_sram_) weight_sram_ = make_weight_access(kChannels);
+  return *weight_sram_;
+}
+
+void Bench::check_weight_sram() {
+  for (int c = 0; c < kChannels; ++c) {
+    if (!model_.weight_settled(c)) continue;
+    for (int row = 0; row < mlg::kConv2Filters; ++row) {
+      const mlg::WeightWord seen = weight_sram().read(c, row);
+      const mlg::WeightWord& want = model_.weight_stored(c, row);
+      bool same = seen.check == want.check && seen.data.t2 == want.data.t2;
+      for (int i = 0; i < 3; ++i) same = same && seen.data.w[i] == want.data.w[i];
+      if (!same)
+        fail("weight row " + std::to_string(row) + " of channel " + std::to_string(c) + " holds " +
+             hex(seen.data.w[2]) + ":" + hex(seen.data.w[1]) + ":" + hex(seen.data.w[0]) + " T2 " +
+             hex(static_cast<uint64_t>(seen.data.t2)) + " check " + hex(seen.check) + ", model " + hex(want.data.w[2]) +
+             ":" + hex(want.data.w[1]) + ":" + hex(want.data.w[0]) + " T2 " +
+             hex(static_cast<uint64_t>(want.data.t2)) + " check " + hex(want.check));
+    }
+  }
+}
+
 void Bench::check_registers() {
   static const uint32_t global[] = {0x00, 0x04, 0x08, 0x0C, 0x10, 0x14, 0x18, 0x1C, 0x20, 0x24,
                                     0x28, 0x2C, 0x30, 0x34, 0x38, 0x3C, 0x40, 0x44, 0x80, 0xFC};
@@ -934,6 +960,11 @@ void Bench::check_registers() {
   for (int c = 0; c <= kChannels && c < 15; ++c) {
     const uint32_t base = 0x100 + 0x100 * c;
     for (uint32_t off = 0; off <= 0xB0; off += 4) apb_read(base + off);
+    apb_read(base + 0xFC);
+  }
+  for (int c = 0; c <= kChannels && c < 4; ++c) {
+    const uint32_t base = 0x800 + 0x100 * c;
+    for (uint32_t off = 0; off <= 0x8C; off += 4) apb_read(base + off);
     apb_read(base + 0xFC);
   }
   check_irqs();
@@ -977,6 +1008,29 @@ Image scene_image(std::mt19937_64& rng, int w, int h) {
       v += static_cast<int>(rng() % 64) - 32;
       // stay below the reset saturation level, so whole tiles never saturate by accident
       img.pix[static_cast<size_t>(y) * w + x] = static_cast<uint16_t>(std::min(0xFF0, std::max(0, v)));
+    }
+  return img;
+}
+
+Image texture_image(std::mt19937_64& rng, int w, int h) {
+  Image img;
+  img.w = w;
+  img.h = h;
+  img.pix.resize(static_cast<size_t>(w) * h);
+  for (int ty = 0; ty < h / 16; ++ty)
+    for (int tx = 0; tx < w / 16; ++tx) {
+      const int base = 600 + static_cast<int>(rng() % 2400);
+      const double amplitude = 200 + static_cast<double>(rng() % 1200);
+      const double fx = static_cast<double>(rng() % 100) * 0.008;
+      const double fy = static_cast<double>(rng() % 100) * 0.008;
+      const double phase = static_cast<double>(rng() % 628) * 0.01;
+      for (int y = 0; y < 16; ++y)
+        for (int x = 0; x < 16; ++x) {
+          const double wave = std::sin(fx * x + phase) * std::cos(fy * y + phase);
+          const int v = base + static_cast<int>(amplitude * wave) + static_cast<int>(rng() % 64);
+          img.pix[static_cast<size_t>(16 * ty + y) * w + 16 * tx + x] =
+              static_cast<uint16_t>(std::min(0xFF0, std::max(0, v)));
+        }
     }
   return img;
 }

@@ -13,6 +13,7 @@
 #include "mlg_model.h"
 #include "sram_access.h"
 #include "verilated.h"
+#include "weight_access.h"
 #include "wrapper_port.h"
 
 #ifndef HARNESS_CHANNELS
@@ -153,10 +154,13 @@ class Bench {
   void check_irqs();
   // Compare every stored codeword with the model, when the SRAM is reachable
   void check_sram();
+  // Compare every stored weight row with the model once its upsets are found
+  void check_weight_sram();
 
   mlg::Model& model() { return model_; }
   std::mt19937_64& rng() { return rng_; }
   SramAccess& sram() { return *sram_; }
+  WeightAccess& weight_sram();
   Vmlg_top& top() { return *top_; }
   std::function<void()> on_edge;
   // Every complete downlink packet, before the model checks it
@@ -207,6 +211,7 @@ class Bench {
   VerilatedContext* context_;
   std::unique_ptr<Vmlg_top> top_;
   std::unique_ptr<SramAccess> sram_;
+  std::unique_ptr<WeightAccess> weight_sram_;
   mlg::Model model_;
   std::mt19937_64 rng_;
   uint64_t cycle_ = 0;
@@ -314,6 +319,9 @@ struct Image {
 Image random_image(std::mt19937_64& rng, int w, int h);
 Image scene_image(std::mt19937_64& rng, int w, int h);
 Image flat_image(int w, int h, uint16_t value);
+// A random wave pattern in each tile. Plain noise gives tiles whose
+// signatures share most band keys, so tests that need novel tiles use this.
+Image texture_image(std::mt19937_64& rng, int w, int h);
 
 enum class Defect { None, ShortLine, LongLine, EarlyEof, LateEof, SofInFrame, MissingSof };
 

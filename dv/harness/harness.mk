@@ -32,10 +32,12 @@ HARNESS_TESTS := reset_values apb_first_cycle registers learn_watch four_channel
 # Limits and corner cases; some need four channels, the sequence wrap runs on the faster small build
 HARNESS_TESTS_LIMITS := rmw_upset swap_points telemetry_holdoff learn_tmr_upset
 HARNESS_TESTS_AGING := aging_abort
-HARNESS_TESTS_REGISTERS := slot_table apb_reset_hold clear_refused
-HARNESS_TESTS_default := $(HARNESS_TESTS) isolation $(HARNESS_TESTS_LIMITS) $(HARNESS_TESTS_AGING) $(HARNESS_TESTS_REGISTERS) isolation_rate isolation_differential \
+HARNESS_TESTS_REGISTERS := slot_table apb_reset_hold clear_refused slot_table_change encoder_parity encoder_tmr_upset
+# Encoder weights, weight commands and weight memory upsets
+HARNESS_TESTS_ENCODER := encoder_weights encoder_offset weight_commands weight_upsets
+HARNESS_TESTS_default := $(HARNESS_TESTS) isolation $(HARNESS_TESTS_LIMITS) $(HARNESS_TESTS_AGING) $(HARNESS_TESTS_REGISTERS) $(HARNESS_TESTS_ENCODER) isolation_rate isolation_differential \
   handover aging_full_rate frames_in_flight
-HARNESS_TESTS_small := $(HARNESS_TESTS) $(HARNESS_TESTS_LIMITS) $(HARNESS_TESTS_AGING) $(HARNESS_TESTS_REGISTERS) sequence_wrap
+HARNESS_TESTS_small := $(HARNESS_TESTS) $(HARNESS_TESTS_LIMITS) $(HARNESS_TESTS_AGING) $(HARNESS_TESTS_REGISTERS) $(HARNESS_TESTS_ENCODER) sequence_wrap
 
 MODEL_SOURCES := dv/model/tile_features.cpp dv/model/filter_memory.cpp dv/model/model.cpp dv/model/telemetry.cpp \
   dv/model/wrapper_model.cpp

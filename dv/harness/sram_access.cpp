@@ -111,3 +111,83 @@ class VpiSram : public SramAccess {
 }  // namespace
 
 std::unique_ptr<SramAccess> make_sram_access(Vmlg_top*) { return std::make_unique<VpiSram>(); }
+
+namespace {
+
+// The same search as for the filter banks, below any top module or one of
+// its children
+vpiHandle find_below_top(const std::string& tail) {
+  std::vector<std::string> heads;
+  vpiHandle tops = vpi_iterate(vpiModule, nullptr);
+  while (vpiHandle top = tops ? vpi_scan(tops) : nullptr) {
+    const std::string full = vpi_get_str(vpiFullName, top);
+    for (const std::string& head : {full, full + "." + vpi_get_str(vpiName, top)}) heads.push_back(head);
+    vpiHandle children = vpi_iterate(vpiModule, top);
+    while (vpiHandle child = children ? vpi_scan(children) : nullptr) {
+      const std::string name = vpi_get_str(vpiName, child);
+      heads.push_back(full + "." + name);
+      heads.push_back(full + "." + vpi_get_str(vpiName, top) + "." + name);
+    }
+  }
+  for (const std::string& head : heads) {
+    const std::string name = head + tail;
+    vpiHandle handle = vpi_handle_by_name(const_cast<PLI_BYTE8*>(name.c_str()), nullptr);
+    if (handle) return handle;
+  }
+  return nullptr;
+}
+
+class VpiEncoderRam : public EncoderRam {
+ public:
+  VpiEncoderRam(int channel, const std::string& path) {
+    const std::string tail = ".gen_channel[" + std::to_string(channel) + "].u_encoder." + path + ".mem";
+    array_ = find_below_top(tail);
+    if (!array_) throw std::runtime_error("encoder RAM model not found: <top>[.<core>]" + tail);
+    depth_ = vpi_get(vpiSize, array_);
+    width_ = vpi_get(vpiSize, row_handle(0));
+  }
+
+  int width() const override { return width_; }
+  int depth() const override { return depth_; }
+
+  std::vector<uint32_t> read(int row) override {
+    s_vpi_value value;
+    value.format = vpiVectorVal;
+    vpi_get_value(row_handle(row), &value);
+    std::vector<uint32_t> bits(words());
+    for (int i = 0; i < words(); ++i) bits[i] = static_cast<uint32_t>(value.value.vector[i].aval);
+    if (width_ % 32) bits.back() &= (1u << (width_ % 32)) - 1;
+    return bits;
+  }
+
+  void write(int row, const std::vector<uint32_t>& bits) override {
+    std::vector<s_vpi_vecval> vector(words());
+    for (int i = 0; i < words(); ++i) {
+      vector[i].aval = static_cast<PLI_INT32>(i < static_cast<int>(bits.size()) ? bits[i] : 0);
+      vector[i].bval = 0;
+    }
+    s_vpi_value value;
+    value.format = vpiVectorVal;
+    value.value.vector = vector.data();
+    vpi_put_value(row_handle(row), &value, nullptr, vpiNoDelay);
+  }
+
+ private:
+  int words() const { return (width_ + 31) / 32; }
+
+  vpiHandle row_handle(int row) const {
+    vpiHandle handle = vpi_handle_by_index(array_, row);
+    if (!handle) throw std::runtime_error("encoder RAM row out of range: " + std::to_string(row));
+    return handle;
+  }
+
+  vpiHandle array_ = nullptr;
+  int depth_ = 0;
+  int width_ = 0;
+};
+
+}  // namespace
+
+std::unique_ptr<EncoderRam> make_encoder_ram(int channel, const std::string& path) {
+  return std::make_unique<VpiEncoderRam>(channel, path);
+}

@@ -3,6 +3,8 @@
 
 #include <cstdint>
 #include <memory>
+#include <string>
+#include <vector>
 
 class Vmlg_top;
 
@@ -22,3 +24,18 @@ class SramAccess {
 
 // Defined in sram_access.cpp, which knows the hierarchy of the RAM models
 std::unique_ptr<SramAccess> make_sram_access(Vmlg_top* top);
+
+// One mlg_ram_1p model inside a channel's encoder, at any width: bit i of a
+// row is bit i % 32 of word i / 32
+class EncoderRam {
+ public:
+  virtual ~EncoderRam() = default;
+  virtual int width() const = 0;
+  virtual int depth() const = 0;
+  virtual std::vector<uint32_t> read(int row) = 0;
+  virtual void write(int row, const std::vector<uint32_t>& bits) = 0;
+};
+
+// The RAM at path below the channel's mlg_encoder, such as u_front.u_line_ram;
+// throws when it is not there
+std::unique_ptr<EncoderRam> make_encoder_ram(int channel, const std::string& path);

@@ -27,7 +27,8 @@ void setup_channel(Bench& bench, int ch, const ChannelSetup& s) {
   bench.write_ok(ch_reg(ch, 0x08), static_cast<uint32_t>(s.width | (s.height << 16)));
   if (s.part_base >= 0) bench.write_ok(ch_reg(ch, 0x0C), static_cast<uint32_t>(s.part_base | (s.part_size << 8)));
   if (s.seeds) {
-    bench.write_ok(ch_reg(ch, 0x10), s.proj_seed);
+    bench.write_ok(enc_reg(ch, 0x60), s.weight_seed);
+    weight_command(bench, ch, 4);
     bench.write_ok(ch_reg(ch, 0x14), s.hash_seed);
   }
   bench.write_ok(ch_reg(ch, 0x18), static_cast<uint32_t>(s.bands | (s.k << 8)));
@@ -42,6 +43,12 @@ void setup_channel(Bench& bench, int ch, const ChannelSetup& s) {
   for (int i = 0; i < 16; ++i)
     bench.write_ok(ch_reg(ch, 0x40 + 4 * i), i < static_cast<int>(s.dead.size()) ? s.dead[i] : 0);
   bench.write_ok(ch_reg(ch, 0x00), ctrl_value(s, true));
+}
+
+void weight_command(Bench& bench, int ch, uint32_t command) {
+  bench.write_ok(enc_reg(ch, 0x7C), command);
+  bench.wait_until([&] { return ((bench.apb_peek(ch_reg(ch, 0x04)) >> 8) & 1) == 0; }, 1000,
+                   "WEIGHT_BUSY of channel " + std::to_string(ch) + " to fall");
 }
 
 void disable_channel(Bench& bench, int ch) {
@@ -72,6 +79,7 @@ void finish(Bench& bench) {
   bench.drain();
   bench.check_registers();
   bench.check_sram();
+  bench.check_weight_sram();
 }
 
 void readback_touched(Bench& bench, int ch) {
@@ -191,7 +199,7 @@ HARNESS_TEST(registers, 400000) {
       const int w = round == 0 ? 64 : 1 + static_cast<int>(rng() % 64);
       const int h = round == 1 ? 64 : 1 + static_cast<int>(rng() % 64);
       bench.write_ok(ch_reg(c, 0x08), static_cast<uint32_t>(w | (h << 16)));
-      bench.write_ok(ch_reg(c, 0x10), static_cast<uint32_t>(rng()));
+      bench.write_ok(enc_reg(c, 0x60), static_cast<uint32_t>(rng()));
       bench.write_ok(ch_reg(c, 0x14), static_cast<uint32_t>(rng()));
       bench.write_ok(ch_reg(c, 0x18), static_cast<uint32_t>((1 + rng() % 8) | ((1 + rng() % 4) << 8)));
       bench.write_ok(ch_reg(c, 0x1C), static_cast<uint32_t>(rng()) & 0x0FFF0FFF);
@@ -244,7 +252,7 @@ HARNESS_TEST(registers, 400000) {
   ChannelSetup s;
   for (int c = 0; c < kChannels; ++c) bench.write_ok(ch_reg(c, 0x0C), bench.model().apb_expect(ch_reg(c, 0x0C)).value);
   setup_channel(bench, 0, s);
-  const uint32_t locked[] = {0x08, 0x0C, 0x10, 0x14, 0x18, 0x1C, 0x34, 0x40, 0x7C};
+  const uint32_t locked[] = {0x08, 0x0C, 0x14, 0x18, 0x1C, 0x34, 0x40, 0x7C};
   for (uint32_t off : locked) bench.write_refused(c0 + off, off == 0x08 ? 0x00020002 : off == 0x18 ? 0x0101 : 0x3);
   bench.write_ok(c0 + 0x20, 5 | (100 << 16));
   bench.write_ok(c0 + 0x24, 4);
@@ -355,7 +363,7 @@ HARNESS_TEST(four_channels, 1500000) {
     s.bands = bands[c];
     s.k = ks[c];
     s.seeds = true;
-    s.proj_seed = static_cast<uint32_t>(bench.rng()());
+    s.weight_seed = static_cast<uint32_t>(bench.rng()());
     s.hash_seed = static_cast<uint32_t>(bench.rng()());
     s.lthresh = 3 + c;
     s.novelty = 4;
@@ -660,20 +668,23 @@ HARNESS_TEST(trigger, 800000) {
   s.trig_off = 3;
   setup_channel(bench, 0, s);
   bench.write_ok(0x02C, 0xFF);
-  // no tile may be saturated throughout, or it would never be learned
+  // no tile may be saturated throughout, or it would never be learned, and
+  // none reaches brightness code 15, which the noise tiles below have alone
   Image known = scene_image(bench.rng(), 64, 64);
-  for (auto& p : known.pix) p = std::min<uint16_t>(p, 0xFFE);
+  for (auto& p : known.pix) p = std::min<uint16_t>(p, 0xE00);
   send(bench, 0, known);
   finish(bench);
 
-  // the known frame with `novel` of its tiles replaced by noise
+  // the known frame with `novel` of its tiles replaced by bright noise. Noise
+  // tiles of one level share most band keys, so the brightness code keeps
+  // them apart from the known tiles.
   auto with_novel = [&](int novel) {
     Image img = known;
     for (int t = 0; t < novel; ++t)
       for (int y = 0; y < 16; ++y)
         for (int x = 0; x < 16; ++x)
           img.pix[static_cast<size_t>(16 * (t / 4) + y) * 64 + 16 * (t % 4) + x] =
-              static_cast<uint16_t>(bench.rng()() & 0xFFF);
+              static_cast<uint16_t>(0xF00 | (bench.rng()() & 0xFE));
     return img;
   };
   auto count_novel = [&]() {
@@ -826,7 +837,7 @@ HARNESS_TEST(axi_insert_race, 1500000) {
           tile.value[r][x] = b.at(16 * tx + x, 16 * ty + r);
           tile.sat[r][x] = tile.value[r][x] >= 0xFFF;
         }
-      const mlg::TileFeatures f = mlg::encode_tile(tile, 0x5EED0000u);
+      const mlg::TileFeatures f = mlg::encode_tile(tile, bench.model().encoder_weights(0));
       hashes.push_back(mlg::hash_tile(f.sig, f.bright, 0x4A5B0000u, 8, m.partition_words(0) == 8192 ? 3 : 3));
     }
     int target = -1;
@@ -1031,7 +1042,7 @@ HARNESS_TEST(ecc_flips, 1500000) {
           tile.value[r][x] = b.at(16 * (t % 4) + x, 16 * (t / 4) + r);
           tile.sat[r][x] = tile.value[r][x] >= 0xFFF;
         }
-      const mlg::TileFeatures f = mlg::encode_tile(tile, 0x5EED0000u);
+      const mlg::TileFeatures f = mlg::encode_tile(tile, bench.model().encoder_weights(0));
       const mlg::BandHash h = mlg::hash_tile(f.sig, f.bright, 0x4A5B0000u, 8, 3);
       const int word = (m.partition_first_word(0) / 8 + static_cast<int>(h.idx[5])) * 8 + 5;
       if (m.memory().error_bits(word) == 0 && targets.size() < 3) targets.push_back(word);
@@ -1472,7 +1483,7 @@ HARNESS_TEST(random_mix, 4000000) {
     s.part_base = 4 * c;
     s.part_size = 2;
     s.seeds = true;
-    s.proj_seed = static_cast<uint32_t>(rng());
+    s.weight_seed = static_cast<uint32_t>(rng());
     s.hash_seed = static_cast<uint32_t>(rng());
     s.lthresh = static_cast<int>(rng() % 10);
     s.novelty = static_cast<int>(rng() % 9);

@@ -29,6 +29,7 @@ struct Register {
   static void test_##name(Bench& bench)
 
 inline uint32_t ch_reg(int ch, uint32_t offset) { return 0x100 + 0x100 * ch + offset; }
+inline uint32_t enc_reg(int ch, uint32_t offset) { return 0x800 + 0x100 * ch + offset; }
 
 struct ChannelSetup {
   int width = 4;
@@ -41,7 +42,7 @@ struct ChannelSetup {
   int part_base = -1;
   int part_size = -1;
   bool seeds = false;
-  uint32_t proj_seed = 0;
+  uint32_t weight_seed = 0;
   uint32_t hash_seed = 0;
   int lthresh = 9;
   int satlim = 256;
@@ -62,8 +63,13 @@ void start(Bench& bench);
 // Program a disabled, idle channel and enable it
 void setup_channel(Bench& bench, int ch, const ChannelSetup& s);
 uint32_t ctrl_value(const ChannelSetup& s, bool enable);
+// Start a weight command (1 WRITE, 2 READ, 4 FILL) of a disabled, idle
+// channel and wait until WEIGHT_BUSY falls
+void weight_command(Bench& bench, int ch, uint32_t command);
 // Disable a channel and wait until it is idle
 void disable_channel(Bench& bench, int ch);
+// Clear the partition of a disabled channel and wait until it is done
+void clear_partition(Bench& bench, int ch);
 void send(Bench& bench, int ch, const Image& img, const FrameOptions& opt = FrameOptions());
 // Drain, compare every register and the interrupts
 void finish(Bench& bench);

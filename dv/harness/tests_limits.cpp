@@ -74,8 +74,8 @@ struct Uploader {
   }
 };
 
-std::vector<mlg::BandHash> frame_hashes(const Image& img, uint32_t proj_seed, uint32_t hash_seed, int bands,
-                                        int size_code) {
+std::vector<mlg::BandHash> frame_hashes(const Image& img, const mlg::EncoderWeights& weights, uint32_t hash_seed,
+                                        int bands, int size_code) {
   std::vector<mlg::BandHash> hashes;
   for (int ty = 0; ty < img.h / 16; ++ty)
     for (int tx = 0; tx < img.w / 16; ++tx) {
@@ -85,7 +85,7 @@ std::vector<mlg::BandHash> frame_hashes(const Image& img, uint32_t proj_seed, ui
           tile.value[r][x] = img.at(16 * tx + x, 16 * ty + r);
           tile.sat[r][x] = tile.value[r][x] >= 0xFFF;
         }
-      const mlg::TileFeatures f = mlg::encode_tile(tile, proj_seed);
+      const mlg::TileFeatures f = mlg::encode_tile(tile, weights);
       hashes.push_back(mlg::hash_tile(f.sig, f.bright, hash_seed, bands, size_code));
     }
   return hashes;
@@ -104,6 +104,24 @@ Image patchwork_image(std::mt19937_64& rng, int w, int h) {
         }
     }
   return img;
+}
+
+// Conv1 thresholds at about one standard deviation of each reset kernel's
+// response to the noise of patchwork_image (block sums of four pixels over
+// 512 levels vary by 296). With the reset thresholds of zero the pooled map
+// of any noise tile is nearly all ones, and such tiles share most band keys.
+void noise_thresholds(Bench& bench, int ch) {
+  for (int f = 0; f < mlg::kConv1Filters; ++f) {
+    int weight_sum = 0;
+    for (int k = 0; k < 9; ++k) weight_sum += ((mlg::kResetKernels[f] >> k) & 1) ? 1 : -1;
+    double squares = 0;
+    for (int k = 0; k < 9; ++k) {
+      const int centred = 9 * (((mlg::kResetKernels[f] >> k) & 1) ? 1 : -1) - weight_sum;
+      squares += centred * centred;
+    }
+    const int32_t threshold = static_cast<int32_t>(0.9 * 296 * std::sqrt(squares));
+    bench.write_ok(enc_reg(ch, 0x20 + 4 * f), static_cast<uint32_t>(threshold));
+  }
 }
 
 int count_novel(const std::vector<mlg::TileTrace>& trace, uint32_t frame_no, int at_least) {
@@ -138,6 +156,7 @@ HARNESS_TEST(isolation_rate, 1300000) {
   flood.token_depth = 104;
   flood.novelty = 0;
   flood.trig_on = 1;
+  noise_thresholds(bench, 0);
   setup_channel(bench, 0, flood);
 
   // one packet per 1,000, 1,600 and 2,600 cycles
@@ -401,7 +420,7 @@ HARNESS_TEST(rmw_upset, 900000) {
       const mlg::Model& m = bench.model();
       const int size_code = 3;
       bench.require(m.partition_words(0) == 8192, "stimulus: reset partition is not 8192 words");
-      const auto hashes = frame_hashes(fresh, 0x5EED0000u, 0x4A5B0000u, 8, size_code);
+      const auto hashes = frame_hashes(fresh, bench.model().encoder_weights(0), 0x4A5B0000u, 8, size_code);
       for (int t = 15; t >= 4 && word < 0; --t)
         for (int b = 0; b < 8 && word < 0; ++b) {
           bool unique = true;
@@ -605,8 +624,8 @@ HARNESS_TEST(swap_points, 1500000) {
   const int offsets[] = {-2, -1, 0, 1, 512, 511, 1023, 1100};
   for (int rel : offsets) {
     // two images learned only during the hold-off, so only the active half knows them
-    const Image h = random_image(rng, 32, 32);
-    const Image g = random_image(rng, 32, 32);
+    const Image h = texture_image(rng, 32, 32);
+    const Image g = texture_image(rng, 32, 32);
     int sent = 0;
     do {
       bench.require(!bench.model().aging_idle(0), "stimulus: hold-off too short to learn both images in it");

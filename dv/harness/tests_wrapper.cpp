@@ -405,7 +405,7 @@ HARNESS_TEST(wrapper_intest, 400000) {
     bool write;
     uint32_t addr;
   };
-  const uint32_t seed_reg = ch_reg(0, 0x10);
+  const uint32_t seed_reg = enc_reg(0, 0x60);
   const std::vector<Access> accesses = {
       {false, 0x000}, {false, 0x004}, {true, 0x024}, {false, 0x024}, {true, seed_reg}, {false, seed_reg},
       {true, 0x02C},  {false, 0x02C}, {true, 0x024}, {false, 0x024}, {false, 0x010},   {true, 0x011},
@@ -681,10 +681,10 @@ HARNESS_TEST(wrapper_safe_apb, 600000) {
   bench.check_registers();
 
   // a read, a refused write and a W1C write, each held
-  bench.write_ok(ch_reg(0, 0x10), 0x1234ABCD);
+  bench.write_ok(enc_reg(0, 0x60), 0x1234ABCD);
   enter_safe(bench);
   queue_safe_exit(bench, 11);
-  bench.apb_read(ch_reg(0, 0x10));
+  bench.apb_read(enc_reg(0, 0x60));
   enter_safe(bench);
   queue_safe_exit(bench, 7);
   bench.write_refused(ch_reg(0, 0x00), 0x11);

@@ -64,3 +64,24 @@ void TmrAccess::flip(int reg, int copy, int bit) {
   value.value.vector = vector.data();
   vpi_put_value(handle, &value, nullptr, vpiNoDelay);
 }
+
+std::vector<int> TmrAccess::find(const std::string& suffix) const {
+  std::vector<int> found;
+  for (int reg = 0; reg < registers(); ++reg) {
+    const std::string& n = registers_[reg].name;
+    if (n.size() >= suffix.size() && n.compare(n.size() - suffix.size(), suffix.size(), suffix) == 0)
+      found.push_back(reg);
+  }
+  return found;
+}
+
+uint64_t TmrAccess::read(int reg, int copy) const {
+  const Copies& r = registers_.at(reg);
+  s_vpi_value value;
+  value.format = vpiVectorVal;
+  vpi_get_value(static_cast<vpiHandle>(r.copy.at(copy)), &value);
+  uint64_t bits = static_cast<uint32_t>(value.value.vector[0].aval);
+  if (r.width > 32) bits |= static_cast<uint64_t>(static_cast<uint32_t>(value.value.vector[1].aval)) << 32;
+  if (r.width < 64) bits &= (uint64_t{1} << r.width) - 1;
+  return bits;
+}

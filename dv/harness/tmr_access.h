@@ -13,6 +13,10 @@ class TmrAccess {
   const std::string& name(int reg) const { return registers_.at(reg).name; }
   int width(int reg) const { return registers_.at(reg).width; }
   void flip(int reg, int copy, int bit);
+  // Registers whose name ends in suffix, such as .u_encoder.u_half_tmr
+  std::vector<int> find(const std::string& suffix) const;
+  // One copy's value, bits 63:0
+  uint64_t read(int reg, int copy) const;
 
  private:
   struct Copies {

@@ -35,7 +35,7 @@ constexpr int kTilesWide = 2;
 constexpr int kTilesHigh = 2;
 constexpr int kWidth = 16 * kTilesWide;
 constexpr int kHeight = 16 * kTilesHigh;
-constexpr uint32_t kProjSeed = 0x13579BDF;
+constexpr uint32_t kWeightSeed = 0x13579BDF;
 constexpr uint32_t kHashSeed = 0x2468ACE0;
 constexpr int kUpsetBit = 5;
 constexpr uint64_t kApbCycles = 3;
@@ -46,6 +46,7 @@ struct Step {
 };
 
 uint32_t channel_reg(int ch, uint32_t offset) { return 0x100 + 0x100 * static_cast<uint32_t>(ch) + offset; }
+uint32_t encoder_reg(int ch, uint32_t offset) { return 0x800 + 0x100 * static_cast<uint32_t>(ch) + offset; }
 
 class Script {
  public:
@@ -310,12 +311,14 @@ int main(int argc, char** argv) {
 
   // Register round trips and channel set-up
   for (int ch = 0; ch < channels; ++ch) {
-    script.write(channel_reg(ch, 0x10), kProjSeed + 0x01010101u * static_cast<uint32_t>(ch));
+    script.write(encoder_reg(ch, 0x60), kWeightSeed + 0x01010101u * static_cast<uint32_t>(ch));
+    script.write(encoder_reg(ch, 0x7C), 4);
+    script.idle(static_cast<uint32_t>(mlg::kWeightFillCycles) + 4);
     script.write(channel_reg(ch, 0x14), kHashSeed ^ (0x11111111u * static_cast<uint32_t>(ch)));
     script.write(channel_reg(ch, 0x08), kTilesWide | (kTilesHigh << 16));
     script.write(channel_reg(ch, 0x24), 4);
     script.write(channel_reg(ch, 0x28), 2 | (1 << 16));
-    script.read(channel_reg(ch, 0x10));
+    script.read(encoder_reg(ch, 0x60));
     script.read(channel_reg(ch, 0x14));
     script.read(channel_reg(ch, 0x08));
   }
@@ -365,10 +368,10 @@ int main(int argc, char** argv) {
   script.read(0x03C);
   script.read(0x040);
 
-  // One copy of a projection seed is upset, outvoted and counted
+  // One copy of a weight seed is upset, outvoted and counted
   script.upset(kUpsetBit);
   script.idle(4);
-  script.read(channel_reg(kUpsetChannel, 0x10));
+  script.read(encoder_reg(kUpsetChannel, 0x60));
   script.read(0x038);
   script.read(0x020);
   script.end();
