@@ -356,6 +356,8 @@ module mlg_host_chk #(
     logic [144+336+32+6-1:0] enc_config;
     logic [144+336+32+6-1:0] enc_config_q;
     logic enc_locked_q;
+    logic [151:0] wdata_q;
+    logic enable_q;
 
     assign wcmd = {hst_wcmd_fill[c], hst_wcmd_read[c], hst_wcmd_write[c]};
     assign enc_locked = cfg_enable[c] || hst_busy[c] || hst_weight_busy[c];
@@ -366,6 +368,15 @@ module mlg_host_chk #(
       hst_wrow[c*6+:6]
     };
 
+    // Last cycle's values are kept in flops, because Verilator's $past in
+    // this loop gave wrong values for channels above 0
+    always_ff @(posedge clk) begin
+      enc_config_q <= enc_config;
+      enc_locked_q <= enc_locked;
+      wdata_q <= hst_wdata[c*152+:152];
+      enable_q <= cfg_enable[c];
+    end
+
     a_wcmd_one :
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(wcmd))
     else $error("host: more than one weight command on channel %0d", c);
@@ -375,30 +386,25 @@ module mlg_host_chk #(
     else $error("host: weight command longer than one cycle on channel %0d", c);
 
     a_wcmd_unlocked :
-    assert property (@(posedge clk) disable iff (!rst_n) wcmd != 3'b000 |-> !$past(enc_locked))
+    assert property (@(posedge clk) disable iff (!rst_n) wcmd != 3'b000 |-> !enc_locked_q)
     else $error("host: weight command on locked channel %0d", c);
 
     a_wcmd_busy :
     assert property (@(posedge clk) disable iff (!rst_n) wcmd != 3'b000 |-> hst_weight_busy[c])
     else $error("host: channel %0d not weight busy during its command", c);
 
-    // Last cycle's settings are kept in a flop, because Verilator's $past of
-    // this wide slice gave wrong values for channels above 0
-    always_ff @(posedge clk) begin
-      enc_config_q <= enc_config;
-      enc_locked_q <= enc_locked;
-    end
-
     a_enc_config_locked :
     assert property (@(posedge clk) disable iff (!rst_n) enc_config != enc_config_q |-> !enc_locked_q)
-    else $error("host: encoder settings of locked channel %0d changed (%h to %h)", c, enc_config_q, enc_config);
+    else
+      $error(
+          "host: encoder settings of locked channel %0d changed (%h to %h)",
+          c,
+          enc_config_q,
+          enc_config
+      );
 
     a_wdata_disabled :
-    assert property (@(posedge clk) disable iff (!rst_n) !$stable(
-        hst_wdata[c*152+:152]
-    ) |-> !$past(
-        cfg_enable[c]
-    ))
+    assert property (@(posedge clk) disable iff (!rst_n) hst_wdata[c*152+:152] != wdata_q |-> !enable_q)
     else $error("host: staged weight row of enabled channel %0d changed", c);
   end
 
