@@ -35,9 +35,9 @@ Units
      - per channel
      - AXI4-Stream slave, frame checks, dead pixels, saturation, frame settings
    * - Tile feature encoder
-     - ``mlg_encoder``
+     - ``mlg_encoder`` with ``mlg_enc_front``, ``mlg_enc_conv1``, ``mlg_enc_maps``, ``mlg_enc_conv2`` and ``mlg_enc_weights``
      - per channel
-     - Column sums, mean removal, 64 projections, brightness, pacing
+     - Block sums, conv1, OR pool, pooled maps, conv2 with its weight memory, brightness, pacing
    * - Band hasher
      - ``mlg_hasher``
      - per channel
@@ -78,7 +78,7 @@ The tile stream
 
 A channel's units pass one stream of items: tiles, and the end and abort markers that close a frame. Every item carries the frame's settings (the fields marked S in the register map), which ingest samples at the frame's first pixel. Changing a threshold therefore never splits a frame, and no unit needs to know where the others are in the stream.
 
-Ingest registers the AXI4-Stream inputs, checks the frame structure and replaces dead pixels. It never drops ``pix_tready``, because the throughput target requires that the camera is never stalled. The encoder owns all the buffering of a channel: two column-sum memories, one accumulating the current tile row while the projection engine works through the finished one. Pacing releases one tile per 256 cycles, which spreads the channel's memory demand to three slots per 256 cycles in each bank. The hasher and learning control each hold one tile, and the scorer accepts a tile every cycle.
+Ingest registers the AXI4-Stream inputs, checks the frame structure and replaces dead pixels. It never drops ``pix_tready``, because the throughput target requires that the camera is never stalled. The encoder owns all the buffering of a channel: a line memory, the pending stores and two pooled maps, one accumulating the current tile row while conv2 works through the finished one. Pacing releases one tile per 256 cycles, which spreads the channel's memory demand to three slots per 256 cycles in each bank. The hasher and learning control each hold one tile, and the scorer accepts a tile every cycle.
 
 Handshakes between the per-channel units are valid and ready with AXI-Stream rules. A disabled channel is the one case where a unit may withdraw what it holds.
 
@@ -101,11 +101,14 @@ Interfaces between units
      - ``tlm_frame_done``
      - A summary was taken, so one frame fewer is in flight
    * - encoder, hasher
-     - ``enc_out_*``: kind, signature, brightness, saturated count, tile column and row, frame settings, flags
+     - ``enc_out_*``: kind, signature, brightness, saturated count, tile column and row, frame settings, flags, invalid
      - Valid and ready
    * - hasher, learn
      - ``hsh_out_*``: as above, with eight word indices, eight sets of four bit positions, and the acceptance time stamp
-     - Valid and ready
+     - Valid and ready. Learning control ORs the invalid bit into the tile's invalid flag
+   * - host, encoder
+     - ``hst_conv1_*``, ``hst_weight_seed``, ``hst_wcmd_*``, ``hst_wrow``, ``hst_wdata``; back ``enc_wread_*``, ``enc_weight_busy``, ``enc_weight_error``, the weight and parity event pulses
+     - Commands only while the channel is disabled and idle
    * - learn, memory
      - ``ch_req_*`` and ``ch_rsp_*`` per channel and bank
      - A request is held until granted. Responses come in grant order.
@@ -121,6 +124,102 @@ Interfaces between units
    * - units, host
      - event pulses and status (``ing_err_*``, ``enc_overrun``, ``lrn_*_cnt``, ``sco_tile``, ``tlm_*_drop``, ``scb_*``)
      - The host keeps every counter
+
+The encoder
+-----------
+
+Each channel's encoder turns a tile into its signature with a small binarized convolutional network: 2x2 block sums, conv1 with 16 3x3 filters of weights in {+1, -1}, 2x2 OR pooling to 144 bits, and conv2 with 64 filters over the whole pooled map. The first three steps run as the pixels arrive, because a tile row of 1,024 pixels cannot be held whole. Conv2 works on finished rows from a ping-pong pair of pooled maps, under the same pacing of one tile per 256 cycles as before.
+
+.. code-block:: text
+
+   pixels -> pair sums -> line memory -> block sums -> conv1 -> OR pairs
+                                                                  |
+            pending store (even conv rows, running sums) <--------+
+                          |
+                          v
+            pooled maps (accumulating half | finished half) -> conv2 -> tile stream
+                                                                 ^
+                                                     weight memory (SECDED, walk, fill)
+
+``mlg_encoder`` keeps frame tracking, the row slot, pacing, the overrun rule and the end and abort markers, as it did for release 1.0. ``mlg_enc_front`` holds the line memory, the block sums, conv1, the OR pool and the pending store, ``mlg_enc_maps`` the pooled maps, ``mlg_enc_conv2`` the second layer, and ``mlg_enc_weights`` the weight memory with its fill, walk, write-back and host commands.
+
+Front end
+~~~~~~~~~
+
+A block sum needs two lines, so on an even line the pixel pairs are only summed and stored, and on the odd line each pair is added to the stored one. The line memory has one entry per block column (512 for 1,024 pixels) with the even line's pair sum and the two previous block rows of the current tile row. It is a single-port macro read and written on alternate cycles, which is enough because a block column needs one read and one write per two pixels.
+
+From block row 2 onward, every block sum completes a 3x3 window together with the two stored rows and the last two columns, which sit in registers. A window stays for two cycles, so ``mlg_enc_conv1`` evaluates filters 0 to 7 in the first and 8 to 15 in the second, through four pipeline stages. It computes a as 2 * (9 * P - n * S), where P sums the taps of weight +1 and n counts them, which equals 9 * A - Sw * S and needs only one adder tree per filter beside the shared window sum S. Windows never cross a tile edge, so the column registers restart at every tile.
+
+The horizontal pairs of the OR pool are combined in registers. Conv rows 0, 2 and 4 leave 48 pending bits per tile in the pending store, and rows 1, 3 and 5 OR their bits with them and write a finished pooled row into the accumulating half. A second pending store keeps each tile's running sum, saturated count and parity error flag, and the front end writes them as the tile's fourth map word when its last pixel is in. Every pooled-map word is written within 16 cycles (ENC_FRONT_DELAY) of the pixel that completes it, and the last write of a row lands at most 13 cycles after the row's last pixel. The encoder calls the row ready 16 cycles after it takes that pixel, which is the fixed delay F of the specification. The formal proof of the pooled maps relies on this contract, and the checker in ``dv/assert/mlg_enc_props_chk.sv`` asserts it of the real front end.
+
+Memory layouts
+~~~~~~~~~~~~~~
+
+The harness flips bits in these memories and writes stale fields into them, so their layouts are given here. Every field carries an even parity bit over the field, its tile column u (6 bits) and bit 0 of its tile row v.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Size
+     - Word
+   * - Line memory ``u_front.u_line_ram``
+     - 512 x 44, address x / 2
+     - bits 12:0 pair sum of the even line, 13 parity; 27:14 older block row, 28 parity; 42:29 newer block row, 43 parity
+   * - Pending pooled bits ``u_front.u_pool_ram``
+     - 64 x 49, address u
+     - bits 47:0 the pooled bits of the last even conv row (bit 16 * j + f), 48 parity
+   * - Pending sums ``u_front.u_sums_ram``
+     - 64 x 31, address u
+     - as the sums word below, up to the previous line
+   * - Pooled maps ``u_maps.u_map_ram``
+     - 512 x 49, address {half, u, word}
+     - words 0 to 2: pooled row i = word, bit 16 * j + f = Q_f[i][j], bit 48 parity. Word 3: bits 19:0 tile sum, 28:20 saturated count, 29 front-end parity error, 30 parity
+   * - Weight memory ``u_weights.u_weight_ram``
+     - 64 x 161, address g
+     - bits 143:0 weights, 151:144 T2, 160:152 check bits
+
+A parity error in the line memory or the pending store sets the tile's front-end error bit, and conv2 checks the map words against the tile and row it expects. A stale field from the other tile row, or a field written for a tile column one bit away, therefore shows as a parity error. This guards against an upset of the half select or of a counter that would otherwise let conv2 read a complete but old map, whose signature is already in the filter, and report a novel tile as seen. The half select, the tile-row count, conv2's tile counter and its row bit are TMR registers for the same reason.
+
+Conv2 and the weight memory
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For each tile conv2 reads the four map words of the finished half, then streams the 64 weight rows, one per cycle, through the SECDED decoder into an XNOR, a popcount tree and the threshold compare. The stream starts three cycles after conv2 asks for it and a tile's result is ready 73 cycles after its start, one cycle more for every map read that waits behind a front-end write. The limit is 80 cycles, well inside the 256 of pacing. Conv2 starts a tile only when the tile two before it has left the encoder, so the encoder never holds more than two finished tiles (one in conv2's result register and one in the output register), and the row's half is free once conv2 has started the row's last tile. This is the rule the overrun check uses.
+
+The weight memory has three writers: host row writes, the fill and the write-back of a corrected row. The fill and host commands run only while the channel is disabled and not busy, so they never meet conv2, and a host write cancels a queued write-back of its row. While conv2 is idle a walk reads a row at most every 32 cycles, rows in turn, so a disabled channel's weights are checked as well. A WRITE keeps the channel weight busy for 2 cycles, a READ for 5 and a FILL for 66. A row is counted when its write-back is queued, which makes the count independent of which reader found the error first. A row that cannot be corrected is marked in a TMR mask until it is rewritten, and every tile that reads it is invalid.
+
+Conv1's kernels and thresholds are channel registers like the others, held in ``mlg_tmr_reg`` and locked while the channel is enabled.
+
+Worked example
+~~~~~~~~~~~~~~
+
+One tile with the reset weights of channel 0 (reset kernels, T1 = 0, rows from the fill with seed 0x3B1D0000) shows the arithmetic. Its pixels are p[y][x] = 3000 + 4 * (x + y) above the diagonal (x > y) and 600 + 4 * (x + y) elsewhere, with a saturation level of 3072, so 42 pixels are saturated.
+
+.. code-block:: text
+
+   block sums X[i][j]
+     row 0:  4816 12048 12080 12112 12144 12176 12208 12240
+     row 1:  2448  4880 12112 12144 12176 12208 12240 12272
+     row 2:  2480  2512  4944 12176 12208 12240 12272 12304
+     ...
+     row 7:  2640  2672  2704  2736  2768  2800  2832  5264
+
+   conv1 bits C_f[r][c], rows r = 0 to 5, and pooled Q_f[i][j], rows i = 0 to 2
+     f = 0 (0x007, top row)     C 111000 111100 111110 011111 001111 000111   Q 110 111 011
+     f = 1 (0x1C0, bottom row)  C 000111 000011 000001 100000 110000 111000   Q 011 101 110
+     f = 2 (0x049, left column) all 0 (the +4 ramp makes a negative)
+     f = 3 (0x124, right column) all 1
+
+   pooled map M[143:0] = 0xDFF9_FBFBFBFAFFFBDFF9_FBFBFBFAFFFBDFF9
+
+   conv2, T2 = 72 for every row
+     g     0   1   2   3   4   5   6   7
+     p_g  68  77  64  63  73  71  76  82
+     bit   0   1   0   0   1   0   1   1
+
+   signature 0xFD69821B2D6EE5D2, brightness 6, saturated count 42
+
+For filter 0 at position (0, 0) the window holds block rows 0 to 2 (4816, 12048, 12080; 2448, 4880, 12112; 2480, 2512, 4944), so S = 58,320. The three top taps have weight +1, so Sw = -3 and A = 28,944 - 19,440 - 9,936 = -432. Then a = 9 * (-432) + 3 * 58,320 = 171,072, which is at least T1 = 0, so C_0[0][0] = 1: the top row is brighter than the window's mean although A alone is negative. The values were printed by the reference model (``print_tile_detail`` in ``dv/model/tile_features.cpp``).
 
 Memory
 ------
@@ -166,7 +265,7 @@ The paths from the ``wrck`` flip-flops into the ``clk`` domain and back (WIR to 
 Timing
 ------
 
-The core clock is 96 MHz (10.42 ns). The paths that set it are the macro read (about 9.1 ns to the flip-flop at the macro), the SECDED decode of 72 bits, the projection accumulators and the APB read multiplexer. Each is given a pipeline stage of its own.
+The core clock is 96 MHz (10.42 ns). The paths that set it are the macro read (about 9.1 ns to the flip-flop at the macro), the SECDED decodes of 72 and 161 bits, the conv1 compare, the conv2 popcount and the APB read multiplexer. Each is given a pipeline stage of its own.
 
 .. list-table::
    :header-rows: 1

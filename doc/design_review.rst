@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before any RTL was written, by reviewers who saw only the requirements and the plan. They worked concrete cases through it and reported the faults they could show. A second review of the plan followed (cases S1 to S5), and a third reviewed the later changes to it: the limit of frames in flight, aging across disable and enable, and the test wrapper as specified (cases V1 to V7). A fourth reviewed the rules of the slot table register and the fixes of V6 and V7 (cases W1 to W8). Every finding of the first two reviews was accepted and the specification carries the fix. For the third and fourth, the fix column says what was done or why nothing was. The last column names the test or run that covers the case, or says that it is still planned. Planned tests are also listed in the known issues.
+The architecture was reviewed before any RTL was written, by reviewers who saw only the requirements and the plan. They worked concrete cases through it and reported the faults they could show. A second review of the plan followed (cases S1 to S5), and a third reviewed the later changes to it: the limit of frames in flight, aging across disable and enable, and the test wrapper as specified (cases V1 to V7). A fourth reviewed the rules of the slot table register and the fixes of V6 and V7 (cases W1 to W8), and a fifth the plan of the binarized convolutional encoder that replaced the projections (cases E1 to E6). Every finding of the first two reviews was accepted and the specification carries the fix. For the later ones, the fix column says what was done or why nothing was. The last column names the test or run that covers the case, or says that it is still planned. Planned tests are also listed in the known issues.
 
 .. list-table::
    :header-rows: 1
@@ -182,3 +182,33 @@ The architecture was reviewed before any RTL was written, by reviewers who saw o
      - Minor
      - The specification states this case.
      - None.
+   * - E1
+     - With W = 256 in learn mode, an upset of the pooled-map half select during a row makes conv2 read complete maps of the row before, whose signatures are already in the filter, so novel tiles score 0, and the new row overwrites the one conv2 still needs. An upset of conv2's tile counter does the same to one tile.
+     - Serious
+     - The half select, the tile-row count and conv2's tile counter and row bit are TMR registers. Every line-memory, pending-store and pooled-map field has a parity bit over the field, its tile column and bit 0 of its tile row, checked where it is used, and a mismatch makes the tile invalid.
+     - ``encoder_tmr_upset`` (one copy of each new TMR register flipped under traffic), ``encoder_parity`` (flipped bits, a stale and a misplaced field in the line memory and the pooled maps), ``tb_enc_front``, ``mlg_enc_maps_order`` proof.
+   * - E2
+     - After a reset the fill writes rows 0 to 63, and a host write of row 40 early on is overwritten later without an error. A walk that found a single error in row 17 writes the corrected old row back after the host has written a new one.
+     - Serious
+     - The channel is weight busy during any fill and command, and weight commands and ENABLE are refused meanwhile. A host write of a row cancels a queued write-back of that row.
+     - ``weight_commands`` (a weight register write in the first cycle after reset, a write of a row whose write-back is queued), ``tb_enc_weights`` (the three writers), ``mlg_enc_weight_writers`` proof.
+   * - E3
+     - A tile with a pooled-map parity error was to be marked invalid, but the invalid rule covered only uncorrectable lookups, so learning control would have inserted its corrupt signature.
+     - Minor
+     - An invalid bit travels from the encoder through the hasher, learning control ORs it into the tile's invalid flag, and the specification's invalid rule covers encoder errors.
+     - ``tb_hasher``, ``tb_learn``, ``encoder_parity`` and ``weight_upsets`` (tiles invalid, not inserted, counted in the invalid bin).
+   * - E4
+     - With W = 16, conv2 finishes the only tile of a row 70 cycles after the row is ready, the hasher takes it 300 cycles later and the next row is ready at 256. The release 1.0 rule aborts the frame, the plan's rule does not, and nothing said which holds.
+     - Minor
+     - The specification states conv2's start rule, the overrun rule (the next row's last pixel at or before the start of the row's last tile) and the stall a row tolerates, 766 - F = 750 cycles.
+     - ``tb_encoder`` (the tolerated stall and one cycle more, rows of 3 to 64 tiles).
+   * - E5
+     - The walk finds a single error and queues its write-back, and conv2 reads the row again before the write-back lands and counts it twice, so the count depends on timing.
+     - Minor
+     - A single error is counted when its write-back is queued, and not while that row or another is queued.
+     - ``tb_enc_weights`` (a row reread by four streams before its write-back), ``weight_upsets`` (counts equal to the model).
+   * - E6
+     - The running sums of 64 tiles and the pending store's parity were missing from the memory budget and do not fit one 64x64 macro.
+     - Minor
+     - The pending pooled bits (64 x 49) and the running sums (64 x 31) are flip-flops. The line memory and the pooled maps (both halves, four words per tile) are one 512x64 macro each, and the weights three 64x64 macros.
+     - ``make synth`` with the new macros.

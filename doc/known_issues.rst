@@ -39,11 +39,17 @@ Checks not run or not complete
    * - Frames-in-flight limit at the top level
      - A legal slot table keeps the limit out of reach, so only the ingest unit test reaches it. ``frames_in_flight`` runs the leanest legal table under full contention and sees no drop. The reference model follows a drop only when a test names the frame, which only its self-test does.
    * - Slot table changes
-     - Not tested: the wheel at which a new table takes effect, and a request waiting across the change.
+     - ``slot_table_change`` pins the wheel at which a new table takes effect by fitting the wheel's phase and two fixed delays to what the ports show, so a window of one to four cycles before the end of a wheel fits as well as the specified two. It measures the wait across a change for host writes only, because a channel request's wait is not visible at the ports.
    * - CTRL.CLEAR refusals
      - ``clear_refused`` runs on one seed. A channel made busy by the clear after a swap, and the cycles right after a disable, in which an overlap refusal may go either way, are checked only in the host unit test and the model's self-test. In the default build every aligned partition ends inside the memory, so an aligned partition past the memory is tested only at the small depth.
    * - Host unit test builds
-     - ``tb_host`` runs in ``make test`` with four channels only. One-, two- and three-channel runs were made by hand.
+     - ``tb_host`` runs in ``make test`` with four channels and, as ``tb_host_one``, with one. Two and three channels are not run.
+   * - Encoder proofs
+     - ``mlg_enc_maps_order`` replaces the front end's datapath by free map writes that keep its contract (each word written within 16 cycles of the pixel that completes it), removes the SRAM arrays and ties off the host's weight commands, for frames of one to three tiles. ``mlg_enc_weight_writers`` replaces the weight decoder by its specified outcome on the watched row and compares data bits only. The front end's side of the contract is checked in simulation only, by ``dv/assert/mlg_enc_props_chk.sv``.
+   * - Encoder parity tests
+     - ``encoder_parity`` damages the line memory and the pooled maps, not the two pending stores, and damages pooled-map words only after the row is ready. The pending stores are covered by ``tb_enc_front`` alone.
+   * - Encoder overrun at the top level
+     - An encoder overrun needs a downstream stall of 750 cycles, which no legal slot table allows, so only ``tb_encoder`` reaches it.
    * - Telemetry hold-off at the largest frame
      - ``telemetry_holdoff`` runs at the smallest frame and at 1024 x 16, not at 1024 x 1024, which would take a million cycles per frame.
 
@@ -67,5 +73,11 @@ Weaknesses found by review and tests
      - A request that waits across a change of the table can wait longer than either table's bound, 19 and 31 cycles instead of 13 and 25 in the reviewer's case. The specification states the bound for this case.
    * - Test-mode selects
      - The selects of WS_EXTEST, WS_INTEST_RING and W_CLAMP act from flip-flops loaded at the WIR update, without a synchronizer, so the controller must stop ``clk`` while it changes the WIR or the WBR in those instructions, and leaving them switches the ports at once. W_SAFE needs ``clk`` running and takes effect two or three ``clk`` edges after the WIR update.
+   * - Reset conv1 thresholds
+     - With T1 = 0 every zero-mean filter fires on about half of the windows, so the OR pool leaves about 94% ones in the pooled map of a noisy tile, and noise tiles differ in only about 11 of 64 signature bits. Software should program CONV1_THRESH for the scene. The tests that need novel noise tiles program thresholds or use textured tiles.
+   * - Pending stores in flip-flops
+     - The pending pooled bits and running sums of a channel (64 x 49 and 64 x 31) are about 5,100 flip-flops per channel, more area than the line memory's macro. Two 64x64 macros behind ``mlg_ram_1p`` would be smaller.
+   * - Conv2 time per tile
+     - A tile's result is ready 73 cycles after its start, and every map read that waits behind a front-end write adds one, against a limit of 80. The checker asserts the limit, and no test has come near it.
    * - Long top-level test
      - ``sequence_wrap_small`` runs 4.2 million cycles, about 150 s, to reach the wrap of the 14-bit sequence count.

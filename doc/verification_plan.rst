@@ -47,8 +47,20 @@ Each point names the test that must reach it.
      - Dead pixel in column 0, whole dead column, adjacent dead pixels, saturated dead pixel
      - ``tb_ingest``
    * - Encoder
-     - Full rate, random bubbles, widths 16 to 1,024, catch-up after a stall, overrun, abort at every row
+     - Full rate with random bubbles, widths of 1 to 64 tiles, heights 16 to 1,024, aborts and disables in mid row, pacing, the overrun at the tolerated stall and one cycle past it, random conv1 kernels and thresholds and uploaded conv2 rows, against the model's tile features
      - ``tb_encoder``
+   * - Encoder
+     - Block sums, conv1, OR pool, running sums and parity of every field against the specification's formulas, rows cut by aborts and disables, memories starting with undefined or scrambled content
+     - ``tb_enc_front``
+   * - Encoder
+     - The three writers of the weight memory and their order, the fill after reset and on command, READ data, a single error counted once over rereads, double errors marked until rewritten, the walk within its bound
+     - ``tb_enc_weights``
+   * - Encoder
+     - Reset weights, fills from several seeds, uploaded rows, hand-made conv1 kernels, a tile plus a constant giving the same signature, every weight command and refusal, a weight register write in the first cycle after reset, a write of a row whose write-back is queued
+     - ``encoder_weights``, ``weight_commands``
+   * - Encoder
+     - Single and double errors in the weight memory, parity errors and stale or misplaced fields in the line memory and the pooled maps, one copy of every new TMR register flipped under traffic
+     - ``weight_upsets``, ``encoder_parity``, ``encoder_tmr_upset``
    * - Hasher
      - Bands 1 to 8, k 1 to 4, every partition size
      - ``tb_hasher``, ``bands_k``
@@ -83,11 +95,14 @@ Each point names the test that must reach it.
      - Initial clear rate, walk order and interval, degraded marking, clear not stopped by disable
      - ``tb_scrubber``
    * - Host
-     - Every register's reset value and access type, every refused write, TMR upset in each copy, watchdog
-     - ``tb_host``
+     - Every register's reset value and access type, every refused write, TMR upset in each copy, watchdog, with four channels and with one
+     - ``tb_host``, ``tb_host_one``
    * - Host
      - Slot table rules (each rule broken alone, close pairs across the halves and round the wrap, 2,000 random tables against the testbench's own rule check), read-back, a refused write keeping the current table, traffic and host upload under non-reset tables changed in mid-traffic
      - ``tb_host``, ``slot_table``
+   * - Host
+     - A slot table change landing at every phase of the wheel, the wheel at which it takes effect, and host writes waiting across the change within the bound taken over both tables
+     - ``slot_table_change``
    * - Host
      - Leanest legal slot table for one channel with every other owner busy, no frame dropped at the limit and no tile waiting for a clear
      - ``frames_in_flight``
@@ -191,5 +206,12 @@ Formal properties
    * - ``mlg_memory_service_host``
      - Host reads and writes of bank 0 are granted within the same bounds, also while the scrubber reads the word at most once
      - k-induction, k = 6
+
+   * - ``mlg_enc_maps_order``
+     - No pooled map is overwritten before conv2 has read it, and every tile of a finished half is read exactly once or the frame is aborted as an overrun, on ``mlg_encoder`` with the real pooled maps, conv2 and weight memory, frames of one to three tiles, and the front end's datapath replaced by free writes that keep its contract
+     - PDR, unbounded
+   * - ``mlg_enc_weight_writers``
+     - A host row write is never undone by the fill or a write-back, on ``mlg_enc_weights`` with one watched row that can take up to two upsets, the decoder replaced by its specified outcome
+     - k-induction, k = 4
 
 No false absence with the real memory is proved in one job for one band (``mlg_presence_memory``), and for every band in two parts: the memory keeps grant order with every requester in play, and learning control never loses a live signature against a memory that keeps it. Every legal slot table meets the spacing that the service jobs assume, because the legal rules are stricter. The simulation forms of the properties are in ``dv/assert/`` and run in the memory, learning control and scrubber unit tests and in every top-level test.
