@@ -247,13 +247,31 @@ module mlg_top_contain_fv #(
     end
   end
 
-  // Bank stages that carry an access of a channel
+  // Bank stages that carry an access of a channel. The bank keeps no source
+  // for its write stage, so it is rebuilt here from the stage before.
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_stage
     logic [6*3-1:0] src;
     logic [5:0] valid;
     logic [6*ROW_W-1:0] row;
+    logic valid_s6;
+    logic [2:0] src_s6;
+
+    always_ff @(posedge clk or negedge core_live) begin
+      if (!core_live) begin
+        valid_s6 <= 1'b0;
+        src_s6   <= 3'd7;
+      end else begin
+        valid_s6 <= u_top.u_core.u_memory.g_bank[b].u_bank.bnk_wr_valid |
+            (u_top.u_core.u_memory.g_bank[b].u_bank.bnk_valid_s5 &
+             u_top.u_core.u_memory.g_bank[b].u_bank.bnk_rmw_s5);
+        src_s6 <= u_top.u_core.u_memory.g_bank[b].u_bank.bnk_wr_valid ?
+            u_top.u_core.u_memory.g_bank[b].u_bank.bnk_wr_src :
+            u_top.u_core.u_memory.g_bank[b].u_bank.bnk_src_s5;
+      end
+    end
+
     assign valid = {
-      u_top.u_core.u_memory.g_bank[b].u_bank.bnk_valid_s6,
+      valid_s6,
       u_top.u_core.u_memory.g_bank[b].u_bank.bnk_valid_s5,
       u_top.u_core.u_memory.g_bank[b].u_bank.bnk_valid_s4,
       u_top.u_core.u_memory.g_bank[b].u_bank.bnk_valid_s3,
@@ -261,7 +279,7 @@ module mlg_top_contain_fv #(
       u_top.u_core.u_memory.g_bank[b].u_bank.bnk_valid_s1
     };
     assign src = {
-      u_top.u_core.u_memory.g_bank[b].u_bank.bnk_src_s6,
+      src_s6,
       u_top.u_core.u_memory.g_bank[b].u_bank.bnk_src_s5,
       u_top.u_core.u_memory.g_bank[b].u_bank.bnk_src_s4,
       u_top.u_core.u_memory.g_bank[b].u_bank.bnk_src_s3,
@@ -303,7 +321,7 @@ module mlg_top_contain_fv #(
     assign ram_addr[b*ROW_W+:ROW_W] = u_top.u_core.u_memory.g_bank[b].u_bank.bnk_ram_addr;
     assign read_valid[b] = u_top.u_core.u_memory.g_bank[b].u_bank.bnk_valid_s1;
     assign read_src[b*3+:3] = u_top.u_core.u_memory.g_bank[b].u_bank.bnk_src_s1;
-    assign write_src[b*3+:3] = u_top.u_core.u_memory.g_bank[b].u_bank.bnk_src_s6;
+    assign write_src[b*3+:3] = g_stage[b].src_s6;
   end
 
   mlg_top_contain_chk #(
