@@ -277,16 +277,22 @@ module tb;
     @(negedge clk);
     apb_penable <= 1'b1;
     waited = 0;
-    do begin
+    // Response sampled inside the access phase, settled after the inputs
+    // changed, because it is only valid up to the edge that completes the
+    // transfer
+    #1;
+    while (apb_pready !== 1'b1) begin
       @(negedge clk);
+      #1;
       waited++;
       if (waited > APB_TIMEOUT) begin
         fail($sformatf("APB access to %03x not answered", addr));
         break;
       end
-    end while (apb_pready !== 1'b1);
+    end
     rdata  = apb_prdata;
     slverr = apb_pslverr;
+    @(negedge clk);
     apb_psel <= 1'b0;
     apb_penable <= 1'b0;
   endtask
