@@ -12,9 +12,11 @@ Layout and sign-off
    * - Item
      - Status
    * - Layout
-     - ``mlg_top`` is laid out whole in both builds and meets the layout criteria of ``make pnr``. Not run: DRC with the IHP KLayout deck, LVS, and a check that every SRAM supply pin reaches the power grid. The equivalence proof of the routed netlist treats registers as free and does not check the crossings between ``wrck`` and ``clk``, so it says nothing about the TMR copies or the synchronizers.
+     - ``mlg_top`` is laid out whole in both builds. The small build meets the layout criteria of ``make pnr``. Not run: DRC with the IHP KLayout deck, LVS, and a check that every SRAM supply pin reaches the power grid. The equivalence proof of the routed netlist treats registers as free and does not check the crossings between ``wrck`` and ``clk``, so it says nothing about the TMR copies or the synchronizers.
+   * - Default build misses 96 MHz
+     - With the convolutional encoder the default build's layout misses the slow corner by 0.041 ns on one path, from the encoder front end's busy state through the APB refusal logic into ``apb_pslverr`` (``make pnr PNR_BUILD=default``). Its first layout missed by 0.670 ns on the same kind of path from the bank pipelines, which now reach the host through a register. This was the second attempt. The fix is to take the refusal decision in the APB setup phase and drive PSLVERR from a flip-flop. Every net is routed with no router DRC violation, and hold and the fast corner are met. The equivalence proof of the routed default netlist did not run, because the layout check stops first.
    * - Timing margin
-     - The default build meets 96 MHz at the slow corner with +0.22 ns of setup slack after layout, and the synthesis estimate leaves only +0.004 ns. Fast-corner hold slack ends at +0.03 ns, below the 0.2 ns margin that hold repair aims at.
+     - The synthesis estimate of the default build leaves +0.005 ns. Fast-corner hold slack ends at +0.04 ns in the default build, below the 0.2 ns margin that hold repair aims at.
 
 Checks not run or not complete
 ------------------------------
@@ -34,7 +36,7 @@ Checks not run or not complete
      - Every proof assumes that the TMR registers hold their value.
    * - Coverage figures
      - Verilator counts statement blocks and branches, not every line, so continuous assignments are not measured and the coverage figure flatters the datapath. ``mlg_top`` and ``mlg_wrapper`` hold only continuous assignments and instances, so no point is counted in them.
-   * - Netlist simulation
+   * - Netlist simulation scope
      - ``make netlist-sim`` runs one test on the synthesized ``mlg_top`` without timing, with the wrapper in WS_BYPASS. No wrapper instruction, W_SAFE or reset under traffic runs on the netlist.
    * - Frames-in-flight limit at the top level
      - A legal slot table keeps the limit out of reach, so only the ingest unit test reaches it. ``frames_in_flight`` runs the leanest legal table under full contention and sees no drop. The reference model follows a drop only when a test names the frame, which only its self-test does.
