@@ -954,15 +954,21 @@ module tb;
   task automatic load_weights(input int mode);
     int kernel;
     int thresh;
+    logic [CONV1_KERNELS_W-1:0] kernels;
+    logic [CONV1_THRESH_W-1:0] thresholds;
     @(posedge clk);
+    // Both vectors are built first and assigned once, because Verilator
+    // lost some of the sixteen part-select assignments made in this loop
     for (int f = 0; f < CONV1_FILTERS; f++) begin
       kernel = (mode == WEIGHTS_RESET) ?
           int'(CONV1_KERNELS_RESET[CONV1_TAPS*f+:CONV1_TAPS]) : random_kernel();
       thresh = (mode == WEIGHTS_RESET) ? 0 : random_thresh();
-      cfg_conv1_kernels[CONV1_TAPS*f+:CONV1_TAPS] <= CONV1_TAPS'(kernel);
-      cfg_conv1_thresh[CONV1_RESP_W*f+:CONV1_RESP_W] <= CONV1_RESP_W'(thresh);
+      kernels[CONV1_TAPS*f+:CONV1_TAPS] = CONV1_TAPS'(kernel);
+      thresholds[CONV1_RESP_W*f+:CONV1_RESP_W] = CONV1_RESP_W'(thresh);
       tbm_set_conv1(f, kernel, thresh);
     end
+    cfg_conv1_kernels <= kernels;
+    cfg_conv1_thresh  <= thresholds;
     case (mode)
       WEIGHTS_WRITE: begin
         for (int g = 0; g < WEIGHT_ROWS; g++) weight_command(CMD_WRITE, g, random_row(write_loads));
