@@ -11,6 +11,9 @@
 COVERAGE_DIR := $(BUILD_DIR)/coverage
 COVERAGE_TARGET ?= 90
 COVERAGE_WAIVERS := dv/coverage_waivers
+# Instrumented builds run several times slower than the test builds, so the
+# coverage runs have a time limit of their own
+COVERAGE_TIMEOUT ?= 900
 COVERAGE_REPORT := dv/coverage/report.py
 VERILATOR_COVERAGE ?= verilator_coverage
 PYTHON ?= python3
@@ -54,7 +57,7 @@ $(COVERAGE_DIR)/unit/%/Vtb: dv/tests/unit/%.sv dv/tests/unit/%.f $(RTL_FILES) $(
 
 $(COVERAGE_DIR)/unit/%.result: $(COVERAGE_DIR)/unit/%/Vtb
 	@log=$(@D)/$*.log; \
-	timeout $(TEST_TIMEOUT) $< +verilator+seed+$(TEST_SEED) +verilator+coverage+file+$(@D)/$*.dat > $$log 2>&1; \
+	timeout $(COVERAGE_TIMEOUT) $< +verilator+seed+$(TEST_SEED) +verilator+coverage+file+$(@D)/$*.dat > $$log 2>&1; \
 	status=$$?; \
 	$(call JUDGE,$*,$$status,$$log,$@)
 
@@ -81,7 +84,7 @@ $(COVERAGE_DIR)/harness/$(1)/%.result: $(COVERAGE_DIR)/harness/$(1)/harness
 	@log=$$(@D)/$$*.log; \
 	command='$$(subst $(HARNESS_OUT)/$(1)/harness,$$<,$$(TOP_TEST_CMD_$$*_$(1)))'; \
 	if [ -n "$$$$command" ]; then \
-	  timeout $(TEST_TIMEOUT) $$$$command +verilator+coverage+file+$$(@D)/$$*.dat > $$$$log 2>&1; \
+	  timeout $(COVERAGE_TIMEOUT) $$$$command +verilator+coverage+file+$$(@D)/$$*.dat > $$$$log 2>&1; \
 	  status=$$$$?; \
 	else \
 	  echo "FAIL $$*_$(1): no harness command" > $$$$log; \
