@@ -81,5 +81,7 @@ Weaknesses found by review and tests
      - The pending pooled bits and running sums of a channel (64 x 49 and 64 x 31) are about 5,100 flip-flops per channel, more area than the line memory's macro. Two 64x64 macros behind ``mlg_ram_1p`` would be smaller.
    * - Conv2 time per tile
      - A tile's result is ready 73 cycles after its start, and every map read that waits behind a front-end write adds one, against a limit of 80. The checker asserts the limit, and no test has come near it.
+   * - CI run time
+     - A clean run of ``.ci/run`` now takes about 50 minutes on eight cores, above the half hour the requirements give, mostly in ``make coverage``, whose instrumented builds run the long tests (``scrub_pass_time``, ``sequence_wrap``, ``tb_encoder``) for several minutes each under a limit of their own of 900 s.
    * - Long top-level test
      - ``sequence_wrap_small`` runs 4.2 million cycles, about 150 s, to reach the wrap of the 14-bit sequence count.
