@@ -35,7 +35,7 @@ TEST_SEED ?= 1
 # Wall-clock limit of one test run, a guard against hangs; each test also has
 # its own cycle watchdog. The full scrub pass on the default build needs
 # several minutes when every core runs a test.
-TEST_TIMEOUT ?= 600
+TEST_TIMEOUT ?= 1200
 MODEL_TIMEOUT ?= 300
 
 .PHONY: all lint elab synth pnr test test-top test-results formal mutants model format format-check check-tools clean FORCE
