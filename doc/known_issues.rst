@@ -82,6 +82,6 @@ Weaknesses found by review and tests
    * - Conv2 time per tile
      - A tile's result is ready 73 cycles after its start, and every map read that waits behind a front-end write adds one, against a limit of 80. The checker asserts the limit, and no test has come near it.
    * - CI run time
-     - A clean run of ``.ci/run`` takes about 45 to 50 minutes on eight cores, above the half hour the requirements give, mostly in ``make coverage``, whose instrumented builds run the long tests (``scrub_pass_time``, ``sequence_wrap``, ``tb_encoder``) for several minutes each under a limit of their own of 900 s. With every core busy, ``scrub_pass_time_default`` also ran past the former 300 s wall-clock limit of ``make test`` in one clean run, so that limit is now 1,200 s. Each test keeps its own cycle watchdog.
+     - A clean run of ``.ci/run`` takes about 45 to 50 minutes on eight cores, above the half hour the requirements give, mostly in ``make coverage``, whose instrumented builds run the long tests (``scrub_pass_time``, ``sequence_wrap``, ``tb_encoder``) for several minutes each under a limit of their own of 900 s. ``scrub_pass_time_default`` takes about 5 minutes even alone (314 s measured), past the former 300 s wall-clock limit of ``make test``, so that limit is now 1,200 s. Each test keeps its own cycle watchdog.
    * - Long top-level test
      - ``sequence_wrap_small`` runs 4.2 million cycles, about 150 s, to reach the wrap of the 14-bit sequence count.
