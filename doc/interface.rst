@@ -1268,3 +1268,529 @@ Wrapper reset
 ``wrstn`` low clears the WIR (to WS_BYPASS), WBY, every shift and update stage of the WBR, and ``wso``, and the wrapper ignores its enables until ``wrstn`` rises. The core keeps running. In WS_BYPASS and WS_PRELOAD this changes nothing at the functional ports. From W_SAFE the forcing ends through the synchronizer exactly as after a WIR update, counting from the fall of ``wrstn``, with the APB replay above. From a test instruction the pins and the core's inputs return to their functional values at once, and the core must be reset before functional use. The one exception is a test instruction entered from W_SAFE with fewer than two ``clk`` edges since: the W_SAFE synchronizer still holds W_SAFE, so the forcing acts again until it has followed the reset WIR, as after any exit from W_SAFE.
 
 ``rst_n`` alone leaves the WIR, WBY and WBR as they are. Outside the test instructions the W_SAFE forcing is in force while the core is in reset, that is while ``rst_n`` is low and up to the second rising edge of ``clk`` after it rises, the edge at which the core leaves reset, and from then on it follows the instruction again. The forcing and the APB hold are released by the core's own synchronized reset, so they never end before the core leaves reset, even when ``rst_n`` rises too close to a ``clk`` edge to be resolved. In that case they can also end one edge after the core leaves reset, and tests accept both. An APB access that begins in the core's first cycle out of reset then completes at edge 5 instead of edge 4. Outside W_SAFE this cannot be seen at the pins, because the core drives every valid and ready output low in reset and its inputs are ignored. In W_SAFE the forcing holds through the core reset without a gap. APB follows the same rule: the hold ends at edge 2 and the core then sees a fresh setup phase, so an access that the host holds through a core reset completes at edge 4 outside W_SAFE, as specified under Clocks and resets, and only after W_SAFE ends in W_SAFE.
+
+Lossless tile compressor
+========================
+
+The compressor is a companion block with its own top, ``mlg_cmp_top``, which places ``mlg_cmp_core`` inside a P1500 test wrapper of its own. The payload processor reads the detector's frame packets, picks the novel tiles from their top-16 lists and triggers, and streams those tiles from its frame store into the compressor. The compressor codes each tile losslessly into one CCSDS Space Packet that can be decoded alone, so a lost packet costs no more than its own tile. The coding follows the structure of the adaptive Rice coder of the CCSDS lossless data compression recommendation (a predictor, a bounded mapping and a choice of code options per block of 16 samples), but every code, option ID and bit order is defined here, and the compressor claims no conformance to that recommendation.
+
+This part specifies what can be seen at the compressor's ports and registers. The compressor shares no state with the detector.
+
+Compressor ports
+----------------
+
+All functional ports are synchronous to ``clk``. Streams and the APB port follow the same rules as the detector's.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Core clock, 96 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - Core reset, active low, asynchronous assertion, release synchronized in ``mlg_cmp_top``
+   * - ``til_tdata``
+     - in
+     - 32
+     - Tile input: a descriptor, or two pixels (left pixel in bits 15:0)
+   * - ``til_tuser``
+     - in
+     - 1
+     - High on a descriptor beat
+   * - ``til_tlast``
+     - in
+     - 1
+     - High on the last pixel beat of a tile
+   * - ``til_tvalid``, ``til_tready``
+     - in, out
+     - 1, 1
+     - Tile input handshake
+   * - ``pkt_tdata``
+     - out
+     - 32
+     - Packet output, byte 0 of a word in bits 31:24
+   * - ``pkt_tuser``
+     - out
+     - 1
+     - High on the first word of a packet
+   * - ``pkt_tlast``
+     - out
+     - 1
+     - High on the last word of a packet
+   * - ``pkt_tvalid``, ``pkt_tready``
+     - out, in
+     - 1, 1
+     - Packet output handshake
+   * - ``apb_paddr``
+     - in
+     - 12
+     - APB4 byte address
+   * - ``apb_psel``, ``apb_penable``, ``apb_pwrite``
+     - in
+     - 1 each
+     - APB4 control
+   * - ``apb_pwdata``
+     - in
+     - 32
+     - APB4 write data
+   * - ``apb_pstrb``
+     - in
+     - 4
+     - APB4 write strobes, ignored
+   * - ``apb_pprot``
+     - in
+     - 3
+     - APB4 protection, ignored
+   * - ``apb_prdata``
+     - out
+     - 32
+     - APB4 read data
+   * - ``apb_pready``, ``apb_pslverr``
+     - out
+     - 1 each
+     - APB4 response
+   * - ``irq_error``, ``irq_event``
+     - out
+     - 1 each
+     - Level interrupts, active high
+
+``mlg_cmp_top`` adds the wrapper pins ``wrck``, ``wrstn``, ``wsi``, ``wso``, ``selectwir``, ``capturewr``, ``shiftwr`` and ``updatewr``.
+
+Tiles
+-----
+
+A tile is one descriptor beat followed by 128 pixel beats. Pixel beat b (0 to 127) holds the pixels of tile row b / 8 at columns 2 * (b mod 8) (bits 15:0) and 2 * (b mod 8) + 1 (bits 31:16), so the beats run in raster order. A pixel has 12 significant bits, and its bits 15:12 must be zero. ``til_tlast`` is set on pixel beat 127 only.
+
+.. list-table:: Descriptor beat
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 31:30
+     - Reserved, must be zero
+   * - 29:28
+     - Channel c
+   * - 27:16
+     - Frame count, the low 12 bits of the detector's frame number
+   * - 15:10
+     - Tile row
+   * - 9:4
+     - Tile column
+   * - 3:0
+     - Score
+
+The compressor copies the descriptor into the packet and uses only the channel and the reserved bits itself.
+
+Input states
+~~~~~~~~~~~~
+
+The input is in one of four states: disabled, waiting (for a first descriptor, silently), idle (between tiles) and in a tile. After reset it is disabled. Each accepted beat is handled in the state that the input is in before the edge at which it is accepted, and with the register values before that edge.
+
+* Disabled (CTRL.ENABLE clear): every beat is accepted and discarded, with no count. The edge that sets ENABLE moves the input to waiting.
+* Waiting: pixel beats are discarded with no count. A descriptor beat is checked as below.
+* Idle: a pixel beat is malformed (NO_DESCRIPTOR). A descriptor beat is checked as below.
+* In a tile: a pixel beat is checked as below. A descriptor beat drops the open tile (DESC_IN_TILE) and is then checked as below, so it can start the next tile.
+
+A descriptor beat is checked in this order, and the first rule that applies decides. With ``til_tlast`` set it is malformed (LAST_ON_DESCRIPTOR). With a reserved bit set it is malformed (RESERVED). When bit c of CHANNEL_MASK is clear it is malformed (CHANNEL_OFF). Otherwise the tile is admitted and the input is in that tile, expecting pixel beat 0.
+
+A pixel beat b in a tile is checked in this order. With bits 15:12 of either pixel set it is malformed (PIXEL_RANGE). With ``til_tlast`` set and b < 127 it is malformed (EARLY_LAST). With b = 127 and ``til_tlast`` clear it is malformed (MISSING_LAST). Otherwise the pixels are taken, and beat 127 ends the tile, which then has its packet, increments TILES_ACCEPTED, and leaves the input idle.
+
+A malformed beat counts once in its DROP counter and sets the MALFORMED error cause. A malformed pixel beat, or a descriptor beat that is malformed itself, drops the tile that is open (if any) and moves the input to waiting, so the input discards beats up to the next descriptor beat without further counts. A dropped tile produces no packet and no sequence count, and it takes no place in the output. A DESC_IN_TILE drop counts in DROP_DESC_IN_TILE, and the descriptor that caused it can be malformed as well and then counts in its own counter too.
+
+The edge that clears CTRL.ENABLE drops a tile that is open at the input (its last beat not accepted), counts it in DROP_DISABLED without the MALFORMED cause, and moves the input to disabled. A tile whose last beat was accepted before that edge, or at it, is still coded and sent, also when it is still in the pipeline. Setting ENABLE again takes effect at the next descriptor beat, and the beats before it are not counted.
+
+Admission and ``til_tready``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A tile takes room in the packet ring and in the packet queue from its admission. The ring holds 512 code words and the queue 8 packets. An admitted tile holds a queue entry and 99 ring words (the largest tile code, see Code length) until its code is complete. It then holds its entry and its own code words until the last word of its packet is accepted at the output. A tile that is dropped after admission gives back its entry and all its ring words when the drop has passed the pipeline. There is room for a descriptor when a queue entry is free and 99 ring words are free.
+
+``til_tready`` is low in reset. Outside reset it is high while CTRL.ENABLE is clear. With ENABLE set it is low exactly when ``til_tuser`` is high and there is no room, so the input can stall only on a descriptor beat, and it stalls every descriptor beat (malformed or not) until there is room. ``til_tready`` therefore depends on ``til_tuser`` in the same cycle. Room that is given back shows at ``til_tready`` within four cycles. With ``pkt_tready`` high the input never stalls, because a tile takes 129 beats and its packet at most 104 output cycles.
+
+Coding
+------
+
+Prediction and mapping
+~~~~~~~~~~~~~~~~~~~~~~
+
+Let x(r, k) be the pixel in tile row r and column k (0 to 15). Pixel (0, 0) is the reference sample. It is sent raw and its mapped value δ(0, 0) is 0 by definition. Every other pixel has a prediction p from its neighbours inside the tile, with a = x(r, k - 1), b = x(r - 1, k) and d = x(r - 1, k - 1):
+
+* row 0 (k > 0): p = a,
+* column 0 (r > 0): p = b,
+* otherwise, the median edge detector: p = min(a, b) when d >= max(a, b), p = max(a, b) when d <= min(a, b), and p = a + b - d otherwise.
+
+p lies from 0 to 4,095. With Δ = x - p and θ = min(p, 4095 - p), the mapped value is
+
+* δ = 2Δ when 0 <= Δ <= θ,
+* δ = 2|Δ| - 1 when -θ <= Δ < 0,
+* δ = θ + |Δ| otherwise.
+
+Every δ lies from 0 to 4,095, and the mapping is one to one for a given p. For example, with p = 4,000 (θ = 95), x = 3,998 gives δ = 3, x = 4,001 gives δ = 2, and x = 3,800 gives δ = 95 + 200 = 295.
+
+Blocks and options
+~~~~~~~~~~~~~~~~~~
+
+Tile row r is block r, the 16 values δ(r, 0) to δ(r, 15). Block 0 includes δ(0, 0) = 0, so every block codes exactly 16 values. FS(m) below is the fundamental sequence of m: m zeros followed by a one, m + 1 bits. Bits are written MSB first.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Option
+     - ID (binary)
+     - Code after the ID
+     - Bits
+   * - Zero-block run
+     - 00000
+     - FS(n - 1) for a run of n all-zero blocks
+     - 5 + n
+   * - Second extension
+     - 00001
+     - FS(γ) for each pair (δ0, δ1), (δ2, δ3) ... (δ14, δ15), with γ = (u + v)(u + v + 1) / 2 + v for the pair (u, v)
+     - 5 + Σ(γ + 1)
+   * - Fundamental sequence (k = 0)
+     - 0001
+     - FS(δ) for each of the 16 values
+     - 4 + Σ(δ + 1)
+   * - Split, k = 1 to 10
+     - k + 1 in 4 bits (0010 to 1011)
+     - FS(δ >> k) for each of the 16 values, then the low k bits of each of the 16 values
+     - 4 + Σ((δ >> k) + 1) + 16k
+   * - No compression
+     - 1111
+     - each of the 16 values in 12 bits
+     - 196
+
+IDs 1100, 1101 and 1110 are not used. A block whose 16 values are all zero is never coded on its own. It joins a zero-block run, which ends at the next block that has a nonzero value, or at the end of the tile, and the run's code is placed at that point, before the code of the block that ended it. A run holds 1 to 16 blocks.
+
+Every other block takes the option with the fewest bits among second extension, fundamental sequence, split with k = 1 to 10 and no compression. On equal bits the option whose ID is the lowest binary number wins, taking 00001 as lower than 0001 (the order is the table's). Second extension is not a candidate when any pair has u + v >= 32, because it would then cost more than no compression.
+
+A tile's code is the reference sample in 12 bits, then the codes of blocks 0 to 15 in order with the zero-block runs in their places. The code length L is the number of these bits, from 33 (a flat tile: 12 bits and a run of 16 blocks, 21 bits) to 3,148 (12 + 16 x 196). The code is padded with zero bits to a multiple of 32 and split into N = ceil(L / 32) code words, the first bit of the code in bit 31 of the first word. N is at most 99.
+
+A decoder reads the reference sample, then per block reads 4 bits, and when they are 0000 a fifth bit that tells a zero-block run (0) from second extension (1), and so on until 16 blocks are known. Every code is therefore decodable from the packet alone.
+
+Upsets inside the coder
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The coder keeps the δ of each block in a block store with one even parity bit per value while it chooses the option, and codes the block from the stored values. A block whose stored values fail parity when they are read is coded with no compression from the stored values, counts once in PARITY_ERRORS, sets the PARITY cause and poisons the packet. The chosen option is TMR-held. The packer never places more than 99 words for one tile. A code that would need more (which only a fault in the coder can cause) is cut after word 99, the code length field then says 3,168, the tile counts in OVERRUNS, sets the OVERRUN cause and its packet is poisoned. In all these cases the packet keeps its length limit, and no other packet changes.
+
+Packets
+-------
+
+Each admitted tile whose last beat is accepted becomes one CCSDS Space Packet of 5 + N words, at most 104. Packets leave in the order in which their tiles were admitted. Multi-byte fields are big-endian, and byte 0 of a word is in bits 31:24.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Content
+   * - 0 to 1
+     - Version 0, type 0, secondary header flag 1, APID: 0b00001 followed by the 11-bit APID of channel c
+   * - 2 to 3
+     - Sequence flags 0b11 followed by the 14-bit sequence count of channel c
+   * - 4 to 5
+     - Packet data length, 4 * (5 + N) - 7
+   * - 6 to 9
+     - The descriptor beat as received
+   * - 10 to 11
+     - Code length L in bits
+   * - 12 to 13
+     - CRC-16 of the tile's raw pixels
+   * - 14 to 15
+     - Zero
+   * - 16 to 4N + 15
+     - Code words 1 to N
+   * - 4N + 16 to 4N + 19
+     - Error control word: 16 zero bits, then the CRC-16 of bytes 0 to 4N + 15
+
+CRC-16 here is the CCITT polynomial x^16 + x^12 + x^5 + 1, with the register set to 0xFFFF, bits taken MSB first, and no final inversion (the check value of the ASCII string "123456789" is 0x29B1). The raw-pixel CRC runs over the 256 pixels in raster order, each as two bytes with the high byte first (bits 15:12 zero), and is computed at the input before any processing, so the ground can check every decoded tile end to end. The sequence count of channel c counts the packets of channel c sent before this one since reset, modulo 16,384. The APID is APIDc as it is when the packet's first word is first presented at the port.
+
+``pkt_tuser`` is high on the first word of every packet and ``pkt_tlast`` on its last word. Once a packet's first word is valid, ``pkt_tvalid`` stays high until the packet's last word is accepted, so a packet is sent in one burst that is never cut short outside reset (at the pins, W_SAFE can still hold it). Between packets ``pkt_tvalid`` can stay low for some cycles. A packet's first word is presented no later than 40 cycles after the edge at which its tile's last beat is accepted, when the output is idle at that edge and ``pkt_tready`` is high.
+
+A receiver drops a packet that is open (its first word seen, its last not) when another first word arrives. That only happens after a core reset cut a packet, and it keeps the next packet whole.
+
+Poisoned packets
+~~~~~~~~~~~~~~~~
+
+A packet is poisoned when any of these happened to it: a code word was uncorrectable when it was read from the ring, a block of its tile failed parity in the block store, its queue entry failed parity, or its code was cut at 99 words. A poisoned packet has the same layout and length, but its whole error control word is inverted, so that the ground rejects it. It counts once in POISONED and sets the POISONED cause. Other packets are not changed.
+
+Packet ring
+~~~~~~~~~~~
+
+Code words wait in a ring of 512 words, each with 7 check bits of the SECDED code whose column rule is given under Check bits (data bit i of the 32 takes the i-th 7-bit value of weight 3 in increasing order, check bit j takes 1 << j). After reset the first code word goes to ring address 0, and the code words of every tile that is not dropped follow in order, wrapping from 511 to 0. The words of a dropped tile are overwritten by the next tile, which starts at the dropped tile's first address. Data bits 31:0 of a ring word sit in the ring's 32-bit macro and check bits 6:0 in bits 6:0 of its 8-bit macro at the same address, with bit 7 written as zero.
+
+Every code word is corrected as its packet is sent. A single-bit error counts in RING_CORRECTED and sets the CORRECTED cause. An uncorrectable word is sent as its stored data bits, counts in RING_UNCORRECTABLE, sets the UNCORRECTABLE cause and poisons the packet.
+
+In cycles in which the packetizer does not read the ring, for example while ``pkt_tready`` is low, the ring's read port walks the code words of complete packets that wait in the queue, in ring order, and a word with a single-bit error is written back corrected in a cycle in which the packer does not write. Every single-bit error in a waiting word is counted once in RING_CORRECTED, whether the walk or the sending finds it, and a write-back never lands on a word that has already been sent. A double-bit error is left as it is and found when the word is sent. With upsets at a rate of one per 10,000 cycles, single errors therefore cannot pile up into double errors during a long hold-off.
+
+Compressor registers
+--------------------
+
+The APB4 port reaches 32-bit registers at word-aligned byte offsets in a 4 KB space. Unused offsets and unaligned addresses read as zero and ignore writes. PSTRB and PPROT are ignored, and PSLVERR is always low, because no write is refused. Every access takes exactly two cycles, with PREADY high in the first access-phase cycle. PREADY, PRDATA and PSLVERR come from flip-flops. A read returns the register as it was in the setup-phase cycle, and a write takes effect at the edge that ends the access phase. Reset and W_SAFE act on the APB port as in the detector (see Clocks and resets, W_SAFE and Wrapper reset), so the first access after ``rst_n`` rises completes at edge 4 at the earliest.
+
+Access types: RW read and write, RO read only, W1C write one to clear, RC counter (32-bit, saturating at 0xFFFFFFFF, cleared only by core reset, writes ignored). TMR fields are held in three copies with a majority vote and refresh, and a vote that corrects a copy increments TMR_FIXES and sets the TMR cause. Fields not listed read as zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Bits
+     - Access
+     - Reset
+     - Description
+   * - 0x000
+     - ID
+     - 31:0
+     - RO
+     - 0x4D4C4743
+     - Block identifier
+   * - 0x004
+     - CTRL
+     - 0
+     - RW TMR
+     - 0
+     - ENABLE (see Input states)
+   * - 0x008
+     - CHANNEL_MASK
+     - 3:0
+     - RW TMR
+     - 0xF
+     - Bit c set accepts descriptors of channel c, sampled at each descriptor beat
+   * - 0x00C
+     - STATUS
+     - 0, 1
+     - RO
+     - 0, 1
+     - ENABLE, IDLE (no tile open at the input or in the pipeline, the queue empty and no packet being sent)
+   * - 0x010 + 4c
+     - APIDc, c = 0 to 3
+     - 10:0
+     - RW TMR
+     - 0x7E0 + c
+     - APID of channel c
+   * - 0x020
+     - HOLDOFF_LIMIT
+     - 23:0
+     - RW TMR
+     - 0
+     - Hold-off event limit in cycles, 0 turns the event off
+   * - 0x030
+     - IRQ_ERR_STATUS
+     - 6:0
+     - W1C
+     - 0
+     - Error causes
+   * - 0x034
+     - IRQ_ERR_ENABLE
+     - 6:0
+     - RW TMR
+     - 0
+     - Error interrupt enables
+   * - 0x038
+     - IRQ_EVT_STATUS
+     - 1:0
+     - W1C
+     - 0
+     - Event causes
+   * - 0x03C
+     - IRQ_EVT_ENABLE
+     - 1:0
+     - RW TMR
+     - 0
+     - Event interrupt enables
+   * - 0x040
+     - TILES_ACCEPTED
+     - 31:0
+     - RC
+     - 0
+     - Tiles whose last beat was accepted well formed
+   * - 0x044
+     - PACKETS_SENT
+     - 31:0
+     - RC
+     - 0
+     - Packets whose last word was accepted
+   * - 0x048
+     - WORDS_SENT
+     - 31:0
+     - RC
+     - 0
+     - Packet words accepted
+   * - 0x04C
+     - RING_CORRECTED
+     - 31:0
+     - RC
+     - 0
+     - Ring words with a single-bit error, each counted once
+   * - 0x050
+     - RING_UNCORRECTABLE
+     - 31:0
+     - RC
+     - 0
+     - Ring words sent uncorrectable
+   * - 0x054
+     - POISONED
+     - 31:0
+     - RC
+     - 0
+     - Poisoned packets sent
+   * - 0x058
+     - PARITY_ERRORS
+     - 31:0
+     - RC
+     - 0
+     - Blocks that failed parity in the block store, and queue entries that failed parity
+   * - 0x05C
+     - TMR_FIXES
+     - 31:0
+     - RC
+     - 0
+     - TMR corrections, one per register and vote
+   * - 0x060
+     - OVERRUNS
+     - 31:0
+     - RC
+     - 0
+     - Tile codes cut at 99 words
+   * - 0x064
+     - HOLDOFFS
+     - 31:0
+     - RC
+     - 0
+     - Hold-off events
+   * - 0x080
+     - DROP_NO_DESCRIPTOR
+     - 31:0
+     - RC
+     - 0
+     - Pixel beats with no tile open
+   * - 0x084
+     - DROP_DESC_IN_TILE
+     - 31:0
+     - RC
+     - 0
+     - Tiles cut by a descriptor beat
+   * - 0x088
+     - DROP_EARLY_LAST
+     - 31:0
+     - RC
+     - 0
+     - ``til_tlast`` before pixel beat 127
+   * - 0x08C
+     - DROP_MISSING_LAST
+     - 31:0
+     - RC
+     - 0
+     - Pixel beat 127 without ``til_tlast``
+   * - 0x090
+     - DROP_LAST_ON_DESCRIPTOR
+     - 31:0
+     - RC
+     - 0
+     - Descriptor beats with ``til_tlast``
+   * - 0x094
+     - DROP_RESERVED
+     - 31:0
+     - RC
+     - 0
+     - Descriptors with a reserved bit set
+   * - 0x098
+     - DROP_PIXEL_RANGE
+     - 31:0
+     - RC
+     - 0
+     - Pixel beats with bits 15:12 of a pixel set
+   * - 0x09C
+     - DROP_CHANNEL_OFF
+     - 31:0
+     - RC
+     - 0
+     - Descriptors of a channel whose CHANNEL_MASK bit is clear
+   * - 0x0A0
+     - DROP_DISABLED
+     - 31:0
+     - RC
+     - 0
+     - Tiles open at the input when ENABLE was cleared
+   * - 0x0C0 + 4c
+     - SEQ_COUNTc, c = 0 to 3
+     - 13:0
+     - RO
+     - 0
+     - Sequence count of the next packet of channel c
+
+The counters follow their events with a delay of at most four cycles. The RC counters are not TMR-held. SEQ_COUNTc reads the sequence count of channel c, which is TMR-held control state.
+
+.. list-table:: Compressor interrupt causes
+   :header-rows: 1
+
+   * - Bit
+     - Error cause (IRQ_ERR_STATUS), set by
+   * - 0
+     - MALFORMED: any DROP count except DROP_DISABLED
+   * - 1
+     - CORRECTED: a ring word with a single-bit error
+   * - 2
+     - UNCORRECTABLE: a ring word sent uncorrectable
+   * - 3
+     - PARITY: a parity error in the block store or the queue
+   * - 4
+     - TMR: a TMR copy corrected
+   * - 5
+     - POISONED: a poisoned packet sent
+   * - 6
+     - OVERRUN: a tile code cut at 99 words
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Event cause (IRQ_EVT_STATUS), set by
+   * - 0
+     - HOLDOFF: the output held off for HOLDOFF_LIMIT cycles
+   * - 1
+     - PACKET: a packet's last word accepted
+
+A cause is set in the cycle after its event and stays set until software writes one to it. ``irq_error`` is high while any bit of IRQ_ERR_STATUS AND IRQ_ERR_ENABLE is set, and ``irq_event`` likewise. Both come from flip-flops and are low in reset.
+
+The hold-off count counts the edges at which ``pkt_tvalid`` is high and ``pkt_tready`` is low, as the core sees them, and restarts at zero at every edge at which a word is accepted or ``pkt_tvalid`` is low. When it reaches HOLDOFF_LIMIT (not zero), HOLDOFFS counts, the HOLDOFF cause is set, and the count then stays where it is until it restarts, so one hold-off raises one event. While W_SAFE forces the handshakes the count stops and keeps its value, so test mode never raises the event. Nothing is dropped when the output is held off: the input stalls at its next descriptor once the ring or queue is full.
+
+Compressor reset
+----------------
+
+``rst_n`` resets the whole compressor core and leaves its wrapper alone. The release is synchronized with two flip-flops in ``mlg_cmp_top``, exactly as in ``mlg_top``. While the core is in reset, ``til_tready``, ``pkt_tvalid``, ``apb_pready`` and both interrupts are low. At the edge at which the core leaves reset, ``til_tready`` becomes high (the input is disabled, so it discards), and APB accesses work as in the detector. A reset empties the ring, the queue and the pipeline, clears every counter and sequence count and sets every register to its reset value. A packet that was being sent is cut without ``pkt_tlast``, and the next packet begins with ``pkt_tuser`` high. The ring's SRAM needs no clearing after reset, because a word is always written before it is read.
+
+Compressor wrapper
+------------------
+
+The compressor's wrapper uses the detector's WIR, WBY, boundary cell and W_SAFE units, the same serial port, the same six instructions with the same opcodes, and the same rules for test instructions, W_SAFE and wrapper reset (see Test wrapper). W_SAFE drives ``til_tready``, ``pkt_tvalid`` and both interrupts to zero at the pins and drives the core's view of ``til_tvalid`` and ``pkt_tready`` to zero, all on one ``clk`` edge. ``pkt_tdata``, ``pkt_tuser`` and ``pkt_tlast`` are not forced. APB is held only between accesses, as in the detector.
+
+The WBR has one cell on every functional bit of ``mlg_cmp_core``, 162 in all, 90 for inputs and 72 for outputs, in the port order of the Compressor ports table from ``wsi`` to ``wso``, inputs first, each bus from bit 0 upwards.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - First cell
+   * - ``til_tdata``, ``til_tuser``, ``til_tlast``, ``til_tvalid``
+     - 0, 32, 33, 34
+   * - ``pkt_tready``
+     - 35
+   * - ``apb_paddr``, ``apb_psel``, ``apb_penable``, ``apb_pwrite``
+     - 36, 48, 49, 50
+   * - ``apb_pwdata``, ``apb_pstrb``, ``apb_pprot``
+     - 51, 83, 87
+   * - ``til_tready``
+     - 90
+   * - ``pkt_tdata``, ``pkt_tuser``, ``pkt_tlast``, ``pkt_tvalid``
+     - 91, 123, 124, 125
+   * - ``apb_prdata``, ``apb_pready``, ``apb_pslverr``
+     - 126, 158, 159
+   * - ``irq_error``, ``irq_event``
+     - 160, 161
