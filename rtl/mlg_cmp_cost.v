@@ -1,0 +1,174 @@
+// Option costs of a block, accumulated as its mapped values arrive two per
+// beat. Each cost is the option's full code length in bits, clipped at 511
+// because only costs up to that of no compression can win. The split and
+// fundamental sequence costs are complete one cycle after the block's last
+// beat, the second extension cost and the all-zero flag one cycle later.
+module mlg_cmp_cost (
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire        prd_valid,
+    input  wire [23:0] prd_delta,
+    input  wire [ 2:0] prd_beat,
+    output wire        cst_split_done,
+    output wire [98:0] cst_split_costs,
+    output wire        cst_done,
+    output wire [ 8:0] cst_se_cost,
+    output wire        cst_zero
+);
+
+  `include "mlg_cmp_params.vh"
+
+  localparam SAT_W = 9;
+  localparam [SAT_W-1:0] SAT_MAX = {SAT_W{1'b1}};
+  localparam SPLIT_OPTIONS = CMP_K_MAX + 1;
+  localparam PAIR_SUM_W = CMP_DELTA_W + 1;
+  localparam SMALL_W = 5;
+  localparam GAMMA_W = 10;
+  localparam [SAT_W-1:0] FS_BASE = 9'd20;
+  localparam [SAT_W-1:0] SPLIT_STEP = 9'd16;
+  localparam [SAT_W-1:0] SE_BASE = 9'd13;
+
+  // Saturating add of a beat's contribution
+  function [SAT_W-1:0] sat_add;
+    input [SAT_W-1:0] base;
+    input [PAIR_SUM_W-1:0] addend;
+    reg [PAIR_SUM_W:0] sum;
+    begin
+      sum = {{(PAIR_SUM_W + 1 - SAT_W) {1'b0}}, base} + {1'b0, addend};
+      sat_add = (|sum[PAIR_SUM_W:SAT_W]) ? SAT_MAX : sum[SAT_W-1:0];
+    end
+  endfunction
+
+  // Triangular number s(s+1)/2 of a pair sum below 32, halving the even factor
+  function [GAMMA_W-1:0] triangle;
+    input [SMALL_W-1:0] pair_sum;
+    reg [GAMMA_W-1:0] whole;
+    reg [GAMMA_W-1:0] half;
+    begin
+      if (pair_sum[0]) begin
+        whole = {{(GAMMA_W - SMALL_W) {1'b0}}, pair_sum};
+        half  = {{(GAMMA_W - SMALL_W + 1) {1'b0}}, pair_sum[SMALL_W-1:1]} + 1'b1;
+      end else begin
+        whole = {{(GAMMA_W - SMALL_W) {1'b0}}, pair_sum} + 1'b1;
+        half  = {{(GAMMA_W - SMALL_W + 1) {1'b0}}, pair_sum[SMALL_W-1:1]};
+      end
+      triangle = whole * half;
+    end
+  endfunction
+
+  wire [CMP_DELTA_W-1:0] cst_left = prd_delta[CMP_DELTA_W-1:0];
+  wire [CMP_DELTA_W-1:0] cst_right = prd_delta[2*CMP_DELTA_W-1:CMP_DELTA_W];
+  wire cst_first_beat = prd_beat == 3'd0;
+  wire cst_last_beat = prd_beat == 3'd7;
+
+  // Beat contributions
+  reg cst_valid_a;
+  reg cst_first_a;
+  reg cst_last_a;
+  reg cst_nonzero_a;
+  reg [SMALL_W-1:0] cst_pair_sum_a;
+  reg [SMALL_W-1:0] cst_pair_right_a;
+  reg cst_pair_big_a;
+
+  wire [SMALL_W:0] cst_pair_small_sum = {1'b0, cst_left[SMALL_W-1:0]} + {1'b0, cst_right[SMALL_W-1:0]};
+  wire cst_pair_big = (|cst_left[CMP_DELTA_W-1:SMALL_W]) | (|cst_right[CMP_DELTA_W-1:SMALL_W]) |
+      cst_pair_small_sum[SMALL_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cst_valid_a <= 1'b0;
+      cst_first_a <= 1'b0;
+      cst_last_a  <= 1'b0;
+    end else begin
+      cst_valid_a <= prd_valid;
+      cst_first_a <= prd_valid & cst_first_beat;
+      cst_last_a  <= prd_valid & cst_last_beat;
+    end
+  end
+
+  always @(posedge clk) begin
+    cst_nonzero_a    <= (|cst_left) | (|cst_right);
+    cst_pair_sum_a   <= cst_pair_small_sum[SMALL_W-1:0];
+    cst_pair_right_a <= cst_right[SMALL_W-1:0];
+    cst_pair_big_a   <= cst_pair_big;
+  end
+
+  // Split and fundamental sequence sums
+  reg cst_valid_b;
+  reg cst_first_b;
+  reg cst_last_b;
+  reg cst_nonzero_b;
+  reg [GAMMA_W-1:0] cst_gamma_b;
+  reg cst_pair_big_b;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cst_valid_b   <= 1'b0;
+      cst_first_b   <= 1'b0;
+      cst_last_b    <= 1'b0;
+      cst_nonzero_b <= 1'b0;
+    end else begin
+      cst_valid_b <= cst_valid_a;
+      cst_first_b <= cst_first_a;
+      cst_last_b  <= cst_last_a;
+      if (cst_valid_a) begin
+        cst_nonzero_b <= (cst_nonzero_b & ~cst_first_a) | cst_nonzero_a;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    cst_gamma_b <= triangle(cst_pair_sum_a) + {{(GAMMA_W - SMALL_W) {1'b0}}, cst_pair_right_a};
+    cst_pair_big_b <= cst_pair_big_a;
+  end
+
+  // Second extension sum
+  reg cst_done_c;
+  reg cst_zero_c;
+  reg cst_se_excluded_c;
+  reg [SAT_W-1:0] cst_se_sum_c;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cst_done_c <= 1'b0;
+      cst_zero_c <= 1'b0;
+    end else begin
+      cst_done_c <= cst_last_b;
+      cst_zero_c <= ~cst_nonzero_b;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cst_valid_b) begin
+      cst_se_sum_c <= sat_add(
+          cst_first_b ? SE_BASE : cst_se_sum_c, {{(PAIR_SUM_W - GAMMA_W) {1'b0}}, cst_gamma_b}
+      );
+      cst_se_excluded_c <= (cst_se_excluded_c & ~cst_first_b) | cst_pair_big_b;
+    end
+  end
+
+  // One accumulator per split option, k = 0 being the fundamental sequence
+  genvar split;
+  generate
+    for (split = 0; split < SPLIT_OPTIONS; split = split + 1) begin : g_split
+      localparam [SAT_W-1:0] BASE = FS_BASE + SPLIT_STEP * split;
+      reg [PAIR_SUM_W-1:0] cst_split_add_a;
+      reg [     SAT_W-1:0] cst_split_sum_b;
+
+      always @(posedge clk) begin
+        cst_split_add_a <= {1'b0, cst_left >> split} + {1'b0, cst_right >> split};
+        if (cst_valid_a) begin
+          cst_split_sum_b <= sat_add(cst_first_a ? BASE : cst_split_sum_b, cst_split_add_a);
+        end
+      end
+
+      assign cst_split_costs[split*SAT_W+:SAT_W] = cst_split_sum_b;
+    end
+  endgenerate
+
+  assign cst_split_done = cst_last_b;
+  assign cst_done = cst_done_c;
+  assign cst_se_cost = cst_se_excluded_c ? SAT_MAX : cst_se_sum_c;
+  assign cst_zero = cst_zero_c;
+
+endmodule

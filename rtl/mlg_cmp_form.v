@@ -1,0 +1,445 @@
+// Code forming. A job is taken from the job queue together with its block's
+// half of the store, which is copied, parity checked and turned into the
+// fundamental sequence lengths of the chosen option in the same cycle. Two
+// more cycles turn the lengths into the positions of the sequence's ones.
+// Meanwhile the reference sample and the head (zero-block run and option ID)
+// go out, then the sequence in windows of 64 bits and the split remainders or
+// the raw values. The end marker goes with the job's last piece.
+module mlg_cmp_form (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         job_valid,
+    input  wire         job_ref_flag,
+    input  wire [ 11:0] job_ref,
+    input  wire [  4:0] job_run,
+    input  wire         job_block,
+    input  wire         job_end,
+    input  wire         job_drop,
+    output wire         frm_job_pop,
+    input  wire [  3:0] sel_option,
+    input  wire [207:0] sto_read_values,
+    input  wire [ 31:0] end_desc,
+    input  wire [ 15:0] end_crc,
+    input  wire         pck_piece_ready,
+    output wire         cod_piece_valid,
+    output wire [ 63:0] cod_piece_data,
+    output wire [  6:0] cod_piece_len,
+    output wire         cod_end_valid,
+    output wire         cod_end_drop,
+    output wire         cod_end_poison,
+    output wire [ 31:0] cod_end_desc,
+    output wire [ 15:0] cod_end_crc,
+    output wire         cod_parity_event,
+    output wire         frm_tmr_fix,
+    output wire         frm_busy
+);
+
+  `include "mlg_cmp_params.vh"
+
+  localparam VALUES = CMP_TILE_SIZE;
+  localparam PAIRS = CMP_TILE_SIZE / 2;
+  localparam ENTRY_W = CMP_DELTA_W + 1;
+  localparam POS_W = 8;
+  localparam [POS_W-1:0] POS_MAX = {POS_W{1'b1}};
+  localparam SMALL_W = 5;
+  localparam GAMMA_W = 10;
+  localparam WINDOW_W = CMP_PIECE_W;
+  localparam WINDOW_INDEX_W = 6;
+  localparam TAIL_W = 3 * CMP_PIECE_W;
+  localparam LEN_W = CMP_PIECE_LEN_W;
+  localparam RUN_W = 5;
+  localparam FS_LEN_W = 9;
+  localparam [FS_LEN_W-1:0] FS_MAX_SPLIT = 9'd192;
+  localparam [FS_LEN_W-1:0] FS_MAX_SE = 9'd191;
+  localparam [LEN_W-1:0] REF_LEN = CMP_PIX_W;
+  localparam [LEN_W-1:0] FULL_LEN = CMP_PIECE_W;
+  localparam [FS_LEN_W-1:0] FULL_SPAN = CMP_PIECE_W;
+  localparam [LEN_W-1:0] RUN_ID_LEN = CMP_LOW_ID_W;
+  localparam [CMP_ID_W-1:0] SE_CODE = 4'b0000;
+
+  // Steps of a job
+  localparam STEP_W = 3;
+  localparam [STEP_W-1:0] STEP_REF = 3'd0;
+  localparam [STEP_W-1:0] STEP_HEAD = 3'd1;
+  localparam [STEP_W-1:0] STEP_SEQUENCE = 3'd2;
+  localparam [STEP_W-1:0] STEP_TAIL = 3'd3;
+  localparam [STEP_W-1:0] STEP_END = 3'd4;
+
+  localparam PHASE_W = 2;
+  localparam [PHASE_W-1:0] PHASE_LENGTHS = 2'd0;
+  localparam [PHASE_W-1:0] PHASE_HALF = 2'd1;
+  localparam [PHASE_W-1:0] PHASE_READY = 2'd2;
+
+  function [POS_W-1:0] sat_add;
+    input [POS_W-1:0] first;
+    input [POS_W-1:0] second;
+    reg [POS_W:0] sum;
+    begin
+      sum = {1'b0, first} + {1'b0, second};
+      sat_add = sum[POS_W] ? POS_MAX : sum[POS_W-1:0];
+    end
+  endfunction
+
+  function [GAMMA_W-1:0] triangle;
+    input [SMALL_W-1:0] pair_sum;
+    reg [GAMMA_W-1:0] whole;
+    reg [GAMMA_W-1:0] half;
+    begin
+      if (pair_sum[0]) begin
+        whole = {{(GAMMA_W - SMALL_W) {1'b0}}, pair_sum};
+        half  = {{(GAMMA_W - SMALL_W + 1) {1'b0}}, pair_sum[SMALL_W-1:1]} + 1'b1;
+      end else begin
+        whole = {{(GAMMA_W - SMALL_W) {1'b0}}, pair_sum} + 1'b1;
+        half  = {{(GAMMA_W - SMALL_W + 1) {1'b0}}, pair_sum[SMALL_W-1:1]};
+      end
+      triangle = whole * half;
+    end
+  endfunction
+
+  // Job state
+  reg frm_active_q;
+  reg [STEP_W-1:0] frm_step_q;
+  reg [1:0] frm_index_q;
+  reg [PHASE_W-1:0] frm_phase_q;
+  reg [CMP_PIX_W-1:0] frm_ref_q;
+  reg [RUN_W-1:0] frm_run_q;
+  reg frm_block_q;
+  reg frm_end_q;
+  reg frm_drop_q;
+  reg frm_poison_q;
+  reg frm_parity_event_q;
+
+  // Output piece
+  reg frm_piece_valid_q;
+  reg [CMP_PIECE_W-1:0] frm_piece_data_q;
+  reg [LEN_W-1:0] frm_piece_len_q;
+  reg frm_end_valid_q;
+  reg frm_end_drop_q;
+  reg frm_end_poison_q;
+
+  wire frm_load_ok = ~(frm_piece_valid_q | frm_end_valid_q) | pck_piece_ready;
+
+  // Stored values and their parity
+  wire [CMP_DELTA_W-1:0] frm_stored[0:VALUES-1];
+  wire [VALUES-1:0] frm_value_bad;
+
+  genvar value;
+  generate
+    for (value = 0; value < VALUES; value = value + 1) begin : g_stored
+      assign frm_stored[value] = sto_read_values[value*ENTRY_W+:CMP_DELTA_W];
+      assign frm_value_bad[value] = ^sto_read_values[value*ENTRY_W+:ENTRY_W];
+    end
+  endgenerate
+
+  wire frm_read_block = job_block & ~job_drop;
+  wire frm_parity_fail = |frm_value_bad;
+  wire [CMP_ID_W-1:0] frm_option_next = frm_parity_fail ? CMP_ID_NO_COMP : sel_option;
+
+  // Sequence lengths of the chosen option, the first without its one
+  wire sel_is_se = sel_option == SE_CODE;
+  wire [CMP_K_W-1:0] sel_k = sel_option - CMP_ID_FS;
+  wire [POS_W-1:0] frm_length[0:VALUES-1];
+
+  generate
+    for (value = 0; value < VALUES; value = value + 1) begin : g_length
+      wire [CMP_DELTA_W-1:0] shifted = frm_stored[value] >> sel_k;
+      wire [POS_W-1:0] split_size = (|shifted[CMP_DELTA_W-1:POS_W]) ? POS_MAX : shifted[POS_W-1:0];
+      wire [POS_W-1:0] size;
+
+      if (value < PAIRS) begin : g_pair
+        wire [CMP_DELTA_W-1:0] left = frm_stored[2*value];
+        wire [CMP_DELTA_W-1:0] right = frm_stored[2*value+1];
+        wire [SMALL_W:0] small_sum = {1'b0, left[SMALL_W-1:0]} + {1'b0, right[SMALL_W-1:0]};
+        wire big = (|left[CMP_DELTA_W-1:SMALL_W]) | (|right[CMP_DELTA_W-1:SMALL_W]) | small_sum[SMALL_W];
+        wire [GAMMA_W-1:0] gamma = triangle(
+            small_sum[SMALL_W-1:0]
+        ) + {{(GAMMA_W - SMALL_W) {1'b0}}, right[SMALL_W-1:0]};
+        wire [POS_W-1:0] se_size = (big | (|gamma[GAMMA_W-1:POS_W])) ? POS_MAX : gamma[POS_W-1:0];
+        assign size = sel_is_se ? se_size : split_size;
+      end else begin : g_single
+        assign size = sel_is_se ? {POS_W{1'b0}} : split_size;
+      end
+
+      if (value == 0) begin : g_first
+        assign frm_length[value] = size;
+      end else begin : g_next
+        assign frm_length[value] = (sel_is_se && value >= PAIRS) ? {POS_W{1'b0}} : sat_add(
+            size, 8'd1
+        );
+      end
+    end
+  endgenerate
+
+  // Positions of the ones: running sums in two steps of two levels each
+  reg [POS_W-1:0] frm_pos_q[0:VALUES-1];
+  wire [POS_W-1:0] frm_pos_half[0:VALUES-1];
+  wire [POS_W-1:0] frm_pos_full[0:VALUES-1];
+
+  generate
+    for (value = 0; value < VALUES; value = value + 1) begin : g_prefix
+      wire [POS_W-1:0] level0;
+      wire [POS_W-1:0] level2;
+      if (value % 2 == 1) begin : g_l0
+        assign level0 = sat_add(frm_pos_q[value], frm_pos_q[value-1]);
+      end else begin : g_l0_keep
+        assign level0 = frm_pos_q[value];
+      end
+      if (value % 4 >= 2) begin : g_l1
+        localparam SOURCE = (value / 4) * 4 + 1;
+        wire [POS_W-1:0] source0 = (SOURCE % 2 == 1) ? sat_add(
+            frm_pos_q[SOURCE], frm_pos_q[SOURCE-1]
+        ) : frm_pos_q[SOURCE];
+        assign frm_pos_half[value] = sat_add(level0, source0);
+      end else begin : g_l1_keep
+        assign frm_pos_half[value] = level0;
+      end
+      if (value % 8 >= 4) begin : g_l2
+        assign level2 = sat_add(frm_pos_q[value], frm_pos_q[(value/8)*8+3]);
+      end else begin : g_l2_keep
+        assign level2 = frm_pos_q[value];
+      end
+      if (value >= 8) begin : g_l3
+        wire [POS_W-1:0] source2 = sat_add(frm_pos_q[7], frm_pos_q[3]);
+        assign frm_pos_full[value] = sat_add(level2, source2);
+      end else begin : g_l3_keep
+        assign frm_pos_full[value] = level2;
+      end
+    end
+  endgenerate
+
+  // Copy of the values for the tail pieces
+  reg [CMP_DELTA_W-1:0] frm_value_q[0:VALUES-1];
+
+  // Option of the job being formed
+  wire [CMP_ID_W-1:0] frm_option;
+  wire frm_pop;
+
+  mlg_tmr_reg #(
+      .WIDTH      (CMP_ID_W),
+      .RESET_VALUE(CMP_ID_NO_COMP)
+  ) u_option (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .tmr_wr_en  (frm_pop & frm_read_block),
+      .tmr_wr_data(frm_option_next),
+      .tmr_q      (frm_option),
+      .tmr_fix    (frm_tmr_fix)
+  );
+
+  wire frm_is_se = frm_option == SE_CODE;
+  wire frm_is_nc = frm_option > CMP_ID_FS + CMP_K_MAX;
+  wire [CMP_K_W-1:0] frm_k = frm_is_se ? {CMP_K_W{1'b0}} : frm_option - CMP_ID_FS;
+
+  // Sequence length, clipped to what the option allows
+  wire [POS_W-1:0] frm_last_pos = frm_is_se ? frm_pos_q[PAIRS-1] : frm_pos_q[VALUES-1];
+  wire [FS_LEN_W-1:0] frm_seq_raw = {1'b0, frm_last_pos} + 1'b1;
+  wire [FS_LEN_W-1:0] frm_seq_max = frm_is_se ? FS_MAX_SE : FS_MAX_SPLIT - {1'b0, frm_k, 4'b0000};
+  wire [FS_LEN_W-1:0] frm_seq_len = (frm_seq_raw > frm_seq_max) ? frm_seq_max : frm_seq_raw;
+  wire [1:0] frm_seq_windows = frm_seq_len[7:6] + {1'b0, |frm_seq_len[5:0]};
+  wire [FS_LEN_W-1:0] frm_seq_left = frm_seq_len - {1'b0, frm_index_q, 6'd0};
+  wire [LEN_W-1:0] frm_seq_piece_len = (frm_seq_left >= FULL_SPAN) ? FULL_LEN : frm_seq_left[LEN_W-1:0];
+
+  // Window of the sequence, first bit in bit 63
+  reg [WINDOW_W-1:0] frm_window;
+  integer slot;
+
+  always @(*) begin
+    frm_window = {WINDOW_W{1'b0}};
+    for (slot = 0; slot < VALUES; slot = slot + 1) begin
+      if ((!frm_is_se || slot < PAIRS) && frm_pos_q[slot][POS_W-1:WINDOW_INDEX_W] == frm_index_q) begin
+        frm_window[WINDOW_W-1-frm_pos_q[slot][WINDOW_INDEX_W-1:0]] = 1'b1;
+      end
+    end
+  end
+
+  // Tail: remainders of k bits or the raw values, first bit in bit 191
+  wire [TAIL_W-1:0] frm_tail_split[1:CMP_K_MAX];
+  wire [TAIL_W-1:0] frm_tail_raw;
+
+  genvar split;
+  generate
+    for (split = 1; split <= CMP_K_MAX; split = split + 1) begin : g_tail
+      for (value = 0; value < VALUES; value = value + 1) begin : g_value
+        assign frm_tail_split[split][TAIL_W-1-value*split-:split] = frm_value_q[value][split-1:0];
+      end
+      assign frm_tail_split[split][TAIL_W-1-VALUES*split:0] = {(TAIL_W - VALUES * split) {1'b0}};
+    end
+    for (value = 0; value < VALUES; value = value + 1) begin : g_raw
+      assign frm_tail_raw[TAIL_W-1-value*CMP_DELTA_W-:CMP_DELTA_W] = frm_value_q[value];
+    end
+  endgenerate
+
+  wire [TAIL_W-1:0] frm_tail = (frm_is_nc || frm_k == {CMP_K_W{1'b0}}) ? frm_tail_raw : frm_tail_split[frm_k];
+  wire [1:0] frm_tail_pieces = frm_is_nc ? 2'd3 : frm_k[3:2] + {1'b0, |frm_k[1:0]};
+  wire [FS_LEN_W-1:0] frm_tail_left = {1'b0, frm_k, 4'b0000} - {1'b0, frm_index_q, 6'd0};
+  wire [LEN_W-1:0] frm_tail_piece_len = (frm_is_nc || frm_tail_left >= FULL_SPAN) ? FULL_LEN :
+      frm_tail_left[LEN_W-1:0];
+  wire [WINDOW_W-1:0] frm_tail_window = frm_tail[TAIL_W-1-{frm_index_q, 6'd0}-:WINDOW_W];
+
+  // Head: zero-block run code, then the option ID
+  wire frm_has_run = frm_run_q != {RUN_W{1'b0}};
+  wire [LEN_W-1:0] frm_id_len = frm_block_q ? (frm_is_se ? RUN_ID_LEN : CMP_ID_W) : {LEN_W{1'b0}};
+  wire [CMP_PIECE_W-1:0] frm_id_data = frm_block_q ? (frm_is_se ? 64'd1 : {60'd0, frm_option}) : 64'd0;
+  wire [CMP_PIECE_W-1:0] frm_head_data = (frm_has_run ? (64'd1 << frm_id_len) : 64'd0) | frm_id_data;
+  wire [LEN_W-1:0] frm_head_len = (frm_has_run ? RUN_ID_LEN + {2'b00, frm_run_q} : {LEN_W{1'b0}}) + frm_id_len;
+
+  // Next item
+  reg frm_item_piece;
+  reg frm_item_last;
+  reg [WINDOW_W-1:0] frm_item_window;
+  reg [LEN_W-1:0] frm_item_len;
+  reg [STEP_W-1:0] frm_step_next;
+  reg [1:0] frm_index_next;
+
+  always @(*) begin
+    frm_item_piece  = 1'b0;
+    frm_item_last   = 1'b0;
+    frm_item_window = {WINDOW_W{1'b0}};
+    frm_item_len    = {LEN_W{1'b0}};
+    frm_step_next   = frm_step_q;
+    frm_index_next  = frm_index_q;
+    case (frm_step_q)
+      STEP_REF: begin
+        frm_item_piece  = 1'b1;
+        frm_item_window = {frm_ref_q, {(WINDOW_W - CMP_PIX_W) {1'b0}}};
+        frm_item_len    = REF_LEN;
+        frm_step_next   = STEP_HEAD;
+      end
+      STEP_HEAD: begin
+        frm_item_piece  = 1'b1;
+        frm_item_window = frm_head_data << (WINDOW_W[LEN_W-1:0] - frm_head_len);
+        frm_item_len    = frm_head_len;
+        frm_item_last   = ~frm_block_q;
+        frm_step_next   = frm_is_nc ? STEP_TAIL : STEP_SEQUENCE;
+      end
+      STEP_SEQUENCE: begin
+        if (frm_phase_q == PHASE_READY) begin
+          frm_item_piece  = 1'b1;
+          frm_item_window = frm_window;
+          frm_item_len    = frm_seq_piece_len;
+          if (frm_index_q == frm_seq_windows - 1'b1) begin
+            frm_item_last  = frm_tail_pieces == 2'd0;
+            frm_step_next  = STEP_TAIL;
+            frm_index_next = 2'd0;
+          end else begin
+            frm_index_next = frm_index_q + 1'b1;
+          end
+        end
+      end
+      STEP_TAIL: begin
+        frm_item_piece  = 1'b1;
+        frm_item_window = frm_tail_window;
+        frm_item_len    = frm_tail_piece_len;
+        frm_item_last   = frm_index_q == frm_tail_pieces - 1'b1;
+        frm_index_next  = frm_index_q + 1'b1;
+      end
+      default: begin
+        frm_item_last = 1'b1;
+      end
+    endcase
+  end
+
+  wire frm_item_ready = frm_item_piece | frm_step_q == STEP_END;
+  wire frm_advance = frm_active_q & frm_load_ok & frm_item_ready;
+  wire frm_finish = frm_advance & frm_item_last;
+
+  assign frm_pop = job_valid & (~frm_active_q | frm_finish);
+
+  // Job control
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frm_active_q <= 1'b0;
+      frm_step_q <= STEP_END;
+      frm_index_q <= 2'd0;
+      frm_phase_q <= PHASE_LENGTHS;
+      frm_ref_q <= {CMP_PIX_W{1'b0}};
+      frm_run_q <= {RUN_W{1'b0}};
+      frm_block_q <= 1'b0;
+      frm_end_q <= 1'b0;
+      frm_drop_q <= 1'b0;
+      frm_poison_q <= 1'b0;
+      frm_parity_event_q <= 1'b0;
+    end else begin
+      frm_parity_event_q <= frm_pop & frm_read_block & frm_parity_fail;
+      if (frm_pop) begin
+        frm_active_q <= 1'b1;
+        frm_step_q <= job_drop ? STEP_END : (job_ref_flag ? STEP_REF : STEP_HEAD);
+        frm_index_q <= 2'd0;
+        frm_phase_q <= PHASE_LENGTHS;
+        frm_ref_q <= job_ref;
+        frm_run_q <= job_run;
+        frm_block_q <= job_block;
+        frm_end_q <= job_end;
+        frm_drop_q <= job_drop;
+      end else begin
+        if (frm_finish) begin
+          frm_active_q <= 1'b0;
+        end
+        if (frm_advance) begin
+          frm_step_q  <= frm_step_next;
+          frm_index_q <= frm_index_next;
+        end
+        if (frm_phase_q != PHASE_READY) begin
+          frm_phase_q <= frm_phase_q + 1'b1;
+        end
+      end
+
+      // Poison of the open tile; a job taken as the last one ends belongs to the next tile
+      frm_poison_q <= (frm_poison_q & ~(frm_finish & frm_end_q)) | (frm_pop & frm_read_block & frm_parity_fail);
+    end
+  end
+
+  // Values, lengths and positions
+  integer entry;
+
+  always @(posedge clk) begin
+    if (frm_pop && frm_read_block) begin
+      for (entry = 0; entry < VALUES; entry = entry + 1) begin
+        frm_value_q[entry] <= frm_stored[entry];
+        frm_pos_q[entry]   <= frm_length[entry];
+      end
+    end else if (frm_phase_q == PHASE_LENGTHS) begin
+      for (entry = 0; entry < VALUES; entry = entry + 1) begin
+        frm_pos_q[entry] <= frm_pos_half[entry];
+      end
+    end else if (frm_phase_q == PHASE_HALF) begin
+      for (entry = 0; entry < VALUES; entry = entry + 1) begin
+        frm_pos_q[entry] <= frm_pos_full[entry];
+      end
+    end
+  end
+
+  // Output register; a piece leaves LSB aligned
+  wire [LEN_W-1:0] frm_align = WINDOW_W[LEN_W-1:0] - frm_item_len;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frm_piece_valid_q <= 1'b0;
+      frm_piece_data_q  <= {CMP_PIECE_W{1'b0}};
+      frm_piece_len_q   <= {LEN_W{1'b0}};
+      frm_end_valid_q   <= 1'b0;
+      frm_end_drop_q    <= 1'b0;
+      frm_end_poison_q  <= 1'b0;
+    end else if (frm_load_ok) begin
+      frm_piece_valid_q <= frm_advance & frm_item_piece;
+      frm_piece_data_q  <= frm_item_window >> frm_align;
+      frm_piece_len_q   <= frm_item_len;
+      frm_end_valid_q   <= frm_advance & frm_item_last & frm_end_q;
+      frm_end_drop_q    <= frm_drop_q;
+      frm_end_poison_q  <= frm_poison_q & ~frm_drop_q;
+    end
+  end
+
+  assign frm_job_pop = frm_pop;
+  assign cod_piece_valid = frm_piece_valid_q;
+  assign cod_piece_data = frm_piece_data_q;
+  assign cod_piece_len = frm_piece_len_q;
+  assign cod_end_valid = frm_end_valid_q;
+  assign cod_end_drop = frm_end_drop_q;
+  assign cod_end_poison = frm_end_poison_q;
+  assign cod_end_desc = end_desc;
+  assign cod_end_crc = end_crc;
+  assign cod_parity_event = frm_parity_event_q;
+  assign frm_busy = frm_active_q | frm_piece_valid_q | frm_end_valid_q;
+
+endmodule
