@@ -7,3 +7,5 @@ rtl/mlg_cmp_store.v
 rtl/mlg_cmp_form.v
 rtl/mlg_cmp_coder.v
 rtl/mlg_cmp_packer.v
+dv/assert/mlg_cmp_coder_chk.sv
+dv/assert/mlg_cmp_packer_chk.sv

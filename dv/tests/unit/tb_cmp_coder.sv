@@ -366,17 +366,17 @@ module tb;
         CLASS_BAND: value = band_value(k);
         CLASS_NOISE: value = $urandom_range((1 << width) - 1, 0);
         CLASS_SPIKES: value = ($urandom_range(11, 0) == 0) ? $urandom_range(4095, 100) : 0;
-        CLASS_PAIR_EDGE: value = (column % 2 == 0) ? $urandom_range(31, 0) : 0;
+        CLASS_PAIR_EDGE: value = ($urandom_range(7, 0) == 0) ? 1 : 0;
         CLASS_FULL: value = $urandom_range(4095, 0);
         CLASS_MAX: value = 4095;
         default: value = $urandom_range(3, 0) << $urandom_range(10, 0);
       endcase
       tile.delta[block][column] = value[11:0];
     end
-    // Pair sums of exactly 31, 32 and 33 around the exclusion
+    // One pair of small values that sum to 31, 32 or 33, around the exclusion
     if (content == CLASS_PAIR_EDGE) begin
       int sum = $urandom_range(33, 31);
-      int left = $urandom_range(sum, 0);
+      int left = $urandom_range(31, sum - 31);
       tile.delta[block][2] = left[11:0];
       tile.delta[block][3] = 12'(sum - left);
     end
