@@ -56,6 +56,10 @@ module mlg_cmp_form (
   localparam [FS_LEN_W-1:0] FULL_SPAN = CMP_PIECE_W;
   localparam [LEN_W-1:0] RUN_ID_LEN = CMP_LOW_ID_W;
   localparam [CMP_ID_W-1:0] SE_CODE = 4'b0000;
+  localparam HEAD_VALUES = 3;
+  localparam HEAD_RAW_W = HEAD_VALUES * CMP_DELTA_W;
+  localparam [LEN_W-1:0] HEAD_RAW_LEN = HEAD_RAW_W;
+  localparam [FS_LEN_W-1:0] RAW_TAIL_BITS = (VALUES - HEAD_VALUES) * CMP_DELTA_W;
 
   // Steps of a job
   localparam STEP_W = 3;
@@ -252,7 +256,7 @@ module mlg_cmp_form (
     end
   end
 
-  // Tail: remainders of k bits or the raw values, first bit in bit 191
+  // Tail: remainders of k bits, or the raw values after the three that go with the head, first bit in bit 191
   wire [TAIL_W-1:0] frm_tail_split[1:CMP_K_MAX];
   wire [TAIL_W-1:0] frm_tail_raw;
 
@@ -264,24 +268,30 @@ module mlg_cmp_form (
       end
       assign frm_tail_split[split][TAIL_W-1-VALUES*split:0] = {(TAIL_W - VALUES * split) {1'b0}};
     end
-    for (value = 0; value < VALUES; value = value + 1) begin : g_raw
-      assign frm_tail_raw[TAIL_W-1-value*CMP_DELTA_W-:CMP_DELTA_W] = frm_value_q[value];
+    for (value = HEAD_VALUES; value < VALUES; value = value + 1) begin : g_raw
+      assign frm_tail_raw[TAIL_W-1-(value-HEAD_VALUES)*CMP_DELTA_W-:CMP_DELTA_W] = frm_value_q[value];
     end
+    assign frm_tail_raw[HEAD_RAW_W-1:0] = {HEAD_RAW_W{1'b0}};
   endgenerate
 
   wire [TAIL_W-1:0] frm_tail = (frm_is_nc || frm_k == {CMP_K_W{1'b0}}) ? frm_tail_raw : frm_tail_split[frm_k];
   wire [1:0] frm_tail_pieces = frm_is_nc ? 2'd3 : frm_k[3:2] + {1'b0, |frm_k[1:0]};
-  wire [FS_LEN_W-1:0] frm_tail_left = {1'b0, frm_k, 4'b0000} - {1'b0, frm_index_q, 6'd0};
-  wire [LEN_W-1:0] frm_tail_piece_len = (frm_is_nc || frm_tail_left >= FULL_SPAN) ? FULL_LEN :
-      frm_tail_left[LEN_W-1:0];
+  wire [FS_LEN_W-1:0] frm_tail_bits = frm_is_nc ? RAW_TAIL_BITS : {1'b0, frm_k, 4'b0000};
+  wire [FS_LEN_W-1:0] frm_tail_left = frm_tail_bits - {1'b0, frm_index_q, 6'd0};
+  wire [LEN_W-1:0] frm_tail_piece_len = (frm_tail_left >= FULL_SPAN) ? FULL_LEN : frm_tail_left[LEN_W-1:0];
   wire [WINDOW_W-1:0] frm_tail_window = frm_tail[TAIL_W-1-{frm_index_q, 6'd0}-:WINDOW_W];
 
-  // Head: zero-block run code, then the option ID
+  // Head: zero-block run code, then the option ID, then for no compression the first values
   wire frm_has_run = frm_run_q != {RUN_W{1'b0}};
   wire [LEN_W-1:0] frm_id_len = frm_block_q ? (frm_is_se ? RUN_ID_LEN : CMP_ID_W) : {LEN_W{1'b0}};
   wire [CMP_PIECE_W-1:0] frm_id_data = frm_block_q ? (frm_is_se ? 64'd1 : {60'd0, frm_option}) : 64'd0;
-  wire [CMP_PIECE_W-1:0] frm_head_data = (frm_has_run ? (64'd1 << frm_id_len) : 64'd0) | frm_id_data;
-  wire [LEN_W-1:0] frm_head_len = (frm_has_run ? RUN_ID_LEN + {2'b00, frm_run_q} : {LEN_W{1'b0}}) + frm_id_len;
+  wire frm_raw_head = frm_block_q & frm_is_nc;
+  wire [CMP_PIECE_W-1:0] frm_code_head = (frm_has_run ? (64'd1 << frm_id_len) : 64'd0) | frm_id_data;
+  wire [LEN_W-1:0] frm_code_head_len = (frm_has_run ? RUN_ID_LEN + {2'b00, frm_run_q} : {LEN_W{1'b0}}) + frm_id_len;
+  wire [HEAD_RAW_W-1:0] frm_head_raw = {frm_value_q[0], frm_value_q[1], frm_value_q[2]};
+  wire [CMP_PIECE_W-1:0] frm_head_data = frm_raw_head ? {frm_code_head[CMP_PIECE_W-HEAD_RAW_W-1:0], frm_head_raw} :
+      frm_code_head;
+  wire [LEN_W-1:0] frm_head_len = frm_code_head_len + (frm_raw_head ? HEAD_RAW_LEN : {LEN_W{1'b0}});
 
   // Next item
   reg frm_item_piece;

@@ -1,6 +1,6 @@
-// Code packer. Pieces are appended below the bits already held in a 128-bit
+// Code packer. A piece is appended below the bits already held in a 128-bit
 // accumulator whose oldest bit is bit 127, and a word leaves from the top in
-// every cycle that holds 32 bits. A good end flushes the rest as a last word
+// every cycle that holds 32 bits, counting the piece that arrives. A good end flushes the rest as a last word
 // padded with zeros before the end leaves; a drop end discards the rest. A
 // tile never gets more than 99 words: the words after that are dropped and
 // its end reports the cut.
@@ -35,7 +35,7 @@ module mlg_cmp_packer (
   localparam FILL_W = 8;
   localparam LEN_W = CMP_PIECE_LEN_W;
   localparam [FILL_W-1:0] WORD_BITS = CMP_WORD_W;
-  localparam [FILL_W-1:0] READY_LIMIT = ACC_W - CMP_WORD_W;
+  localparam [FILL_W-1:0] READY_LIMIT = ACC_W - CMP_PIECE_W;
   localparam [FILL_W-1:0] ACC_BITS = ACC_W;
   localparam [CMP_TILE_WORDS_W-1:0] WORD_LIMIT = CMP_TILE_MAX_WORDS;
   localparam [CMP_CODE_BITS_W-1:0] CUT_BITS = CMP_CUT_CODE_BITS;
@@ -65,29 +65,35 @@ module mlg_cmp_packer (
   reg [CMP_CRC_W-1:0] pck_end_crc_q;
   reg pck_overrun_q;
 
-  // Word out of the top
-  wire pck_word_due = (pck_fill_q >= WORD_BITS) | (pck_flush_q & (pck_fill_q != {FILL_W{1'b0}}));
-  wire pck_word_room = (pck_words_q != WORD_LIMIT) & ~pck_cut_q;
-  wire pck_word_write = pck_word_due & pck_word_room;
-  wire pck_cut_now = pck_word_due & ~pck_word_room;
-  wire [ACC_W-1:0] pck_acc_left = pck_word_due ? pck_acc_q << CMP_WORD_W : pck_acc_q;
-  wire [FILL_W-1:0] pck_fill_left = ~pck_word_due ? pck_fill_q :
-      ((pck_fill_q >= WORD_BITS) ? pck_fill_q - WORD_BITS : {FILL_W{1'b0}});
-
   // Piece in below the held bits
   wire pck_ready = ~pck_flush_q & (pck_fill_q <= READY_LIMIT);
   wire pck_take_piece = pck_ready & cod_piece_valid;
   wire pck_take_end = pck_ready & cod_end_valid;
+  wire [LEN_W-1:0] pck_len_in = pck_take_piece ? cod_piece_len : {LEN_W{1'b0}};
   wire [CMP_PIECE_W-1:0] pck_piece_mask = ~({CMP_PIECE_W{1'b1}} << cod_piece_len);
-  wire [FILL_W-1:0] pck_fill_in = pck_fill_left + {1'b0, cod_piece_len};
+  wire [FILL_W-1:0] pck_fill_in = pck_fill_q + {1'b0, pck_len_in};
   wire [FILL_W-1:0] pck_place = ACC_BITS - pck_fill_in;
   wire [ACC_W-1:0] pck_piece_placed = {{CMP_PIECE_W{1'b0}}, cod_piece_data & pck_piece_mask} << pck_place;
-  wire [CMP_CODE_BITS_W:0] pck_bits_sum = {1'b0, pck_bits_q} + {{(CMP_CODE_BITS_W + 1 - LEN_W) {1'b0}}, cod_piece_len};
+  wire [ACC_W-1:0] pck_acc_in = pck_take_piece ? pck_acc_q | pck_piece_placed : pck_acc_q;
+  wire [CMP_CODE_BITS_W:0] pck_bits_sum = {1'b0, pck_bits_q} + {{(CMP_CODE_BITS_W + 1 - LEN_W) {1'b0}}, pck_len_in};
+  wire [CMP_CODE_BITS_W-1:0] pck_bits_next = pck_bits_sum[CMP_CODE_BITS_W] ? BITS_MAX :
+      pck_bits_sum[CMP_CODE_BITS_W-1:0];
 
-  // Tile ends
+  // Tile ends; a good end flushes from the cycle it is taken
   wire pck_drop_now = pck_take_end & cod_end_drop;
   wire pck_good_now = pck_take_end & ~cod_end_drop;
-  wire pck_flush_done = pck_flush_q & (pck_fill_q <= WORD_BITS);
+  wire pck_flushing = pck_flush_q | pck_good_now;
+
+  // Word out of the top, the new piece included
+  wire pck_word_due = (pck_fill_in >= WORD_BITS) | (pck_flushing & (pck_fill_in != {FILL_W{1'b0}}));
+  wire pck_word_room = (pck_words_q != WORD_LIMIT) & ~pck_cut_q;
+  wire pck_word_write = pck_word_due & pck_word_room & ~pck_drop_now;
+  wire pck_cut_now = pck_word_due & ~pck_word_room;
+  wire [ACC_W-1:0] pck_acc_next = pck_word_due ? pck_acc_in << CMP_WORD_W : pck_acc_in;
+  wire [FILL_W-1:0] pck_fill_next = ~pck_word_due ? pck_fill_in :
+      ((pck_fill_in >= WORD_BITS) ? pck_fill_in - WORD_BITS : {FILL_W{1'b0}});
+
+  wire pck_flush_done = pck_flushing & (pck_fill_in <= WORD_BITS);
   wire pck_tile_done = pck_drop_now | pck_flush_done;
   wire pck_cut_tile = pck_cut_q | pck_cut_now;
 
@@ -111,14 +117,11 @@ module mlg_cmp_packer (
       pck_open_q   <= 1'b0;
       pck_poison_q <= 1'b0;
     end else begin
+      pck_acc_q  <= pck_acc_next;
+      pck_fill_q <= pck_fill_next;
       if (pck_take_piece) begin
-        pck_acc_q  <= pck_acc_left | pck_piece_placed;
-        pck_fill_q <= pck_fill_in;
-        pck_bits_q <= pck_bits_sum[CMP_CODE_BITS_W] ? BITS_MAX : pck_bits_sum[CMP_CODE_BITS_W-1:0];
+        pck_bits_q <= pck_bits_next;
         pck_open_q <= 1'b1;
-      end else begin
-        pck_acc_q  <= pck_acc_left;
-        pck_fill_q <= pck_fill_left;
       end
       if (pck_word_write) begin
         pck_words_q <= pck_words_q + 1'b1;
@@ -155,15 +158,15 @@ module mlg_cmp_packer (
       pck_overrun_q    <= 1'b0;
     end else begin
       pck_word_valid_q <= pck_word_write;
-      pck_word_data_q  <= pck_acc_q[ACC_W-1-:CMP_WORD_W];
-      pck_end_valid_q  <= pck_tile_done;
-      pck_end_drop_q   <= pck_drop_now;
-      pck_end_poison_q <= pck_flush_done & (pck_poison_q | pck_cut_tile);
-      pck_end_words_q  <= pck_words_q + {{(CMP_TILE_WORDS_W - 1) {1'b0}}, pck_word_write};
-      pck_end_bits_q   <= pck_cut_tile ? CUT_BITS : pck_bits_q;
-      pck_end_desc_q   <= pck_desc_q;
-      pck_end_crc_q    <= pck_crc_q;
-      pck_overrun_q    <= pck_flush_done & pck_cut_tile;
+      pck_word_data_q <= pck_acc_in[ACC_W-1-:CMP_WORD_W];
+      pck_end_valid_q <= pck_tile_done;
+      pck_end_drop_q <= pck_drop_now;
+      pck_end_poison_q <= pck_flush_done & ((pck_flush_q ? pck_poison_q : cod_end_poison) | pck_cut_tile);
+      pck_end_words_q <= pck_words_q + {{(CMP_TILE_WORDS_W - 1) {1'b0}}, pck_word_write};
+      pck_end_bits_q <= pck_cut_tile ? CUT_BITS : pck_bits_next;
+      pck_end_desc_q <= pck_flush_q ? pck_desc_q : cod_end_desc;
+      pck_end_crc_q <= pck_flush_q ? pck_crc_q : cod_end_crc;
+      pck_overrun_q <= pck_flush_done & pck_cut_tile;
     end
   end
 

@@ -59,7 +59,8 @@ module mlg_cmp_coder_chk (
       job_reads <= 1'b0;
     end else begin
       for (int half = 0; half < 2; half++) begin
-        if (cod_push && cod_block_c && !cod_drop_c && cod_half_c == half) half_pending[half] <= 1'b1;
+        if (cod_push && cod_block_c && !cod_drop_c && cod_half_c == half)
+          half_pending[half] <= 1'b1;
         else if (pop_reads && job_head_half == half) half_pending[half] <= 1'b0;
       end
       if (cod_push && cod_block_c) option_pending <= 1'b1;
@@ -68,8 +69,8 @@ module mlg_cmp_coder_chk (
       else if (cod_end_valid && !cod_end_drop && pck_piece_ready) end_pending <= 1'b0;
       if (frm_job_pop) begin
         job_cycles <= 0;
-        job_waits <= 0;
-        job_reads <= pop_reads;
+        job_waits  <= 0;
+        job_reads  <= pop_reads;
       end else begin
         if (frm_active_q) job_cycles <= job_cycles + 1;
         if (cod_piece_valid && !pck_piece_ready) job_waits <= job_waits + 1;

@@ -48,7 +48,7 @@ module mlg_cmp_packer_chk (
   a_no_piece_in_flush :
   assert property (pck_flush_q |-> !pck_piece_ready);
   a_room_for_piece :
-  assert property (pck_piece_ready |-> pck_fill_q <= ACC_BITS - 32);
+  assert property (pck_piece_ready |-> pck_fill_q <= ACC_BITS - 64);
 
   // Words and ends of a tile
   a_word_limit :
