@@ -209,12 +209,17 @@ module mlg_cmp_coder (
   reg [JOB_COUNT_W-1:0] job_count_q;
   wire frm_job_pop;
   wire job_valid = job_count_q != {JOB_COUNT_W{1'b0}};
-  wire [JOB_W-1:0] job_head = job_q[job_read_q];
+  reg [JOB_W-1:0] job_head_q;
+  wire [JOB_W-1:0] job_head = job_head_q;
+  wire [JOB_INDEX_W-1:0] job_read_next = job_read_q + {{(JOB_INDEX_W - 1) {1'b0}}, frm_job_pop};
+  wire job_left_empty = job_count_q == {{(JOB_COUNT_W - 1) {1'b0}}, frm_job_pop};
 
+  // The head entry is kept in its own register, so the store read starts from a flop
   always @(posedge clk) begin
     if (cod_push) begin
       job_q[job_write_q] <= cod_push_job;
     end
+    job_head_q <= (cod_push && job_left_empty) ? cod_push_job : job_q[job_read_next];
   end
 
   always @(posedge clk or negedge rst_n) begin

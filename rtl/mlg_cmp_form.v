@@ -235,10 +235,19 @@ module mlg_cmp_form (
   wire [CMP_K_W-1:0] frm_k = frm_is_se ? {CMP_K_W{1'b0}} : frm_option - CMP_ID_FS;
 
   // Sequence length, clipped to what the option allows
-  wire [POS_W-1:0] frm_last_pos = frm_is_se ? frm_pos_q[PAIRS-1] : frm_pos_q[VALUES-1];
+  wire [POS_W-1:0] frm_last_pos = frm_is_se ? frm_pos_full[PAIRS-1] : frm_pos_full[VALUES-1];
   wire [FS_LEN_W-1:0] frm_seq_raw = {1'b0, frm_last_pos} + 1'b1;
   wire [FS_LEN_W-1:0] frm_seq_max = frm_is_se ? FS_MAX_SE : FS_MAX_SPLIT - {1'b0, frm_k, 4'b0000};
-  wire [FS_LEN_W-1:0] frm_seq_len = (frm_seq_raw > frm_seq_max) ? frm_seq_max : frm_seq_raw;
+  reg [FS_LEN_W-1:0] frm_seq_len_q;
+
+  // Length taken as the positions complete, one cycle ahead of the first window
+  always @(posedge clk) begin
+    if (frm_phase_q == PHASE_HALF) begin
+      frm_seq_len_q <= (frm_seq_raw > frm_seq_max) ? frm_seq_max : frm_seq_raw;
+    end
+  end
+
+  wire [FS_LEN_W-1:0] frm_seq_len = frm_seq_len_q;
   wire [1:0] frm_seq_windows = frm_seq_len[7:6] + {1'b0, |frm_seq_len[5:0]};
   wire [FS_LEN_W-1:0] frm_seq_left = frm_seq_len - {1'b0, frm_index_q, 6'd0};
   wire [LEN_W-1:0] frm_seq_piece_len = (frm_seq_left >= FULL_SPAN) ? FULL_LEN : frm_seq_left[LEN_W-1:0];
@@ -274,12 +283,28 @@ module mlg_cmp_form (
     assign frm_tail_raw[HEAD_RAW_W-1:0] = {HEAD_RAW_W{1'b0}};
   endgenerate
 
-  wire [TAIL_W-1:0] frm_tail = (frm_is_nc || frm_k == {CMP_K_W{1'b0}}) ? frm_tail_raw : frm_tail_split[frm_k];
+  reg [TAIL_W-1:0] frm_tail;
+  reg [WINDOW_W-1:0] frm_tail_window;
+  integer tail_k;
+
+  always @(*) begin
+    frm_tail = frm_tail_raw;
+    for (tail_k = 1; tail_k <= CMP_K_MAX; tail_k = tail_k + 1) begin
+      if (!frm_is_nc && frm_k == tail_k[CMP_K_W-1:0]) begin
+        frm_tail = frm_tail_split[tail_k];
+      end
+    end
+    case (frm_index_q)
+      2'd0: frm_tail_window = frm_tail[TAIL_W-1-:WINDOW_W];
+      2'd1: frm_tail_window = frm_tail[TAIL_W-1-WINDOW_W-:WINDOW_W];
+      default: frm_tail_window = frm_tail[WINDOW_W-1:0];
+    endcase
+  end
+
   wire [1:0] frm_tail_pieces = frm_is_nc ? 2'd3 : frm_k[3:2] + {1'b0, |frm_k[1:0]};
   wire [FS_LEN_W-1:0] frm_tail_bits = frm_is_nc ? RAW_TAIL_BITS : {1'b0, frm_k, 4'b0000};
   wire [FS_LEN_W-1:0] frm_tail_left = frm_tail_bits - {1'b0, frm_index_q, 6'd0};
   wire [LEN_W-1:0] frm_tail_piece_len = (frm_tail_left >= FULL_SPAN) ? FULL_LEN : frm_tail_left[LEN_W-1:0];
-  wire [WINDOW_W-1:0] frm_tail_window = frm_tail[TAIL_W-1-{frm_index_q, 6'd0}-:WINDOW_W];
 
   // Head: zero-block run code, then the option ID, then for no compression the first values
   wire frm_has_run = frm_run_q != {RUN_W{1'b0}};

@@ -69,15 +69,15 @@ module mlg_cmp_packer (
   wire pck_ready = ~pck_flush_q & (pck_fill_q <= READY_LIMIT);
   wire pck_take_piece = pck_ready & cod_piece_valid;
   wire pck_take_end = pck_ready & cod_end_valid;
-  wire [LEN_W-1:0] pck_len_in = pck_take_piece ? cod_piece_len : {LEN_W{1'b0}};
   wire [CMP_PIECE_W-1:0] pck_piece_mask = ~({CMP_PIECE_W{1'b1}} << cod_piece_len);
-  wire [FILL_W-1:0] pck_fill_in = pck_fill_q + {1'b0, pck_len_in};
-  wire [FILL_W-1:0] pck_place = ACC_BITS - pck_fill_in;
+  wire [FILL_W-1:0] pck_fill_with = pck_fill_q + {1'b0, cod_piece_len};
+  wire [FILL_W-1:0] pck_place = ACC_BITS - pck_fill_with;
   wire [ACC_W-1:0] pck_piece_placed = {{CMP_PIECE_W{1'b0}}, cod_piece_data & pck_piece_mask} << pck_place;
+  wire [FILL_W-1:0] pck_fill_in = pck_take_piece ? pck_fill_with : pck_fill_q;
   wire [ACC_W-1:0] pck_acc_in = pck_take_piece ? pck_acc_q | pck_piece_placed : pck_acc_q;
-  wire [CMP_CODE_BITS_W:0] pck_bits_sum = {1'b0, pck_bits_q} + {{(CMP_CODE_BITS_W + 1 - LEN_W) {1'b0}}, pck_len_in};
-  wire [CMP_CODE_BITS_W-1:0] pck_bits_next = pck_bits_sum[CMP_CODE_BITS_W] ? BITS_MAX :
-      pck_bits_sum[CMP_CODE_BITS_W-1:0];
+  wire [CMP_CODE_BITS_W:0] pck_bits_sum = {1'b0, pck_bits_q} + {{(CMP_CODE_BITS_W + 1 - LEN_W) {1'b0}}, cod_piece_len};
+  wire [CMP_CODE_BITS_W-1:0] pck_bits_next = ~pck_take_piece ? pck_bits_q :
+      (pck_bits_sum[CMP_CODE_BITS_W] ? BITS_MAX : pck_bits_sum[CMP_CODE_BITS_W-1:0]);
 
   // Tile ends; a good end flushes from the cycle it is taken
   wire pck_drop_now = pck_take_end & cod_end_drop;

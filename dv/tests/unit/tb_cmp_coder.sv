@@ -269,8 +269,9 @@ module tb;
   endfunction
 
   function automatic void put(ref bit code[$], input int value, input int width);
-    for (int position = width - 1; position >= 0; position--)
-    code.push_back(bit'((value >> position) & 1));
+    for (int position = width - 1; position >= 0; position--) begin
+      code.push_back(bit'((value >> position) & 1));
+    end
   endfunction
 
   function automatic void put_fs(ref bit code[$], input int count);
@@ -281,8 +282,9 @@ module tb;
   function automatic void put_block(ref bit code[$], input int option, input int values[VALUES]);
     if (option == OPTION_SE) begin
       put(code, 1, 5);
-      for (int pair = 0; pair < VALUES / 2; pair++)
-      put_fs(code, gamma(values[2*pair], values[2*pair+1]));
+      for (int pair = 0; pair < VALUES / 2; pair++) begin
+        put_fs(code, gamma(values[2*pair], values[2*pair+1]));
+      end
     end else if (option == OPTION_NC) begin
       put(code, 15, 4);
       foreach (values[i]) put(code, values[i], 12);
@@ -337,8 +339,9 @@ module tb;
     tile.expect_words.delete();
     for (int word = 0; word < code.size() / 32; word++) begin
       logic [31:0] value = '0;
-      for (int position = 0; position < 32; position++)
-      value = {value[30:0], code[32*word+position]};
+      for (int position = 0; position < 32; position++) begin
+        value = {value[30:0], code[32*word+position]};
+      end
       tile.expect_words.push_back(value);
     end
   endfunction
@@ -385,9 +388,9 @@ module tb;
   function automatic tile_c new_tile();
     tile_c tile = new();
     tile.id = next_id++;
-    tile.ref_sample = $urandom;
+    tile.ref_sample = 12'($urandom);
     tile.desc = $urandom;
-    tile.crc = $urandom;
+    tile.crc = 16'($urandom);
     tile.drop_beats = -1;
     tile.drop_with_item = 1'b0;
     tile.flip_block = -1;
@@ -435,7 +438,7 @@ module tb;
       prd_end_valid = 1'b0;
       prd_end_drop = 1'b0;
       prd_end_desc = $urandom;
-      prd_end_crc = $urandom;
+      prd_end_crc = 16'($urandom);
       if (beat == BEATS - 1) begin
         prd_end_valid = 1'b1;
         prd_end_desc  = tile.desc;
@@ -643,7 +646,8 @@ module tb;
       repeat (2) begin
         tile = new_tile();
         for (int block = 0; block < BLOCKS; block++) begin
-          for (int column = 0; column < VALUES; column++) tile.delta[block][column] = band_value(k);
+          for (int column = 0; column < VALUES; column++)
+          tile.delta[block][column] = 12'(band_value(k));
         end
         send_tile(tile, 0);
       end
@@ -653,8 +657,9 @@ module tb;
     // Worst case for the packer: runs before raw blocks at full rate
     repeat (6) begin
       tile = new_tile();
-      for (int block = 0; block < BLOCKS; block++)
-      fill_block(tile, block, (block % 2 == 0) ? CLASS_ZERO : CLASS_MAX);
+      for (int block = 0; block < BLOCKS; block++) begin
+        fill_block(tile, block, (block % 2 == 0) ? CLASS_ZERO : CLASS_MAX);
+      end
       send_tile(tile, 0);
       tile = new_tile();
       for (int block = 0; block < BLOCKS; block++) fill_block(tile, block, CLASS_FULL);
@@ -664,8 +669,9 @@ module tb;
     // Random mixes, with drops
     repeat (300) begin
       tile = new_tile();
-      for (int block = 0; block < BLOCKS; block++)
-      fill_block(tile, block, content_t'($urandom_range(CLASS_RANDOM, 0)));
+      for (int block = 0; block < BLOCKS; block++) begin
+        fill_block(tile, block, content_t'($urandom_range(CLASS_RANDOM, 0)));
+      end
       if ($urandom_range(4, 0) == 0) send_drop(tile, $urandom_range(20, 0));
       else send_tile(tile, ($urandom_range(1, 0) == 0) ? 0 : $urandom_range(40, 0));
     end
@@ -680,8 +686,9 @@ module tb;
       send_tile(tile, 0);
       if ($urandom_range(3, 0) == 0) begin
         tile = new_tile();
-        for (int block = 0; block < BLOCKS; block++)
-        fill_block(tile, block, content_t'($urandom_range(CLASS_RANDOM, 0)));
+        for (int block = 0; block < BLOCKS; block++) begin
+          fill_block(tile, block, content_t'($urandom_range(CLASS_RANDOM, 0)));
+        end
         send_tile(tile, 0);
       end
     end
@@ -690,8 +697,9 @@ module tb;
     // Parity upsets in the block store
     repeat (40) begin
       tile = new_tile();
-      for (int block = 0; block < BLOCKS; block++)
-      fill_block(tile, block, content_t'($urandom_range(CLASS_RANDOM, 0)));
+      for (int block = 0; block < BLOCKS; block++) begin
+        fill_block(tile, block, content_t'($urandom_range(CLASS_RANDOM, 0)));
+      end
       fix_reference(tile);
       tile.flip_block = $urandom_range(BLOCKS - 1, 0);
       tile.delta[tile.flip_block][$urandom_range(15, 1)] |= 12'd1;
@@ -706,8 +714,9 @@ module tb;
     tmr_storm = 1'b1;
     repeat (60) begin
       tile = new_tile();
-      for (int block = 0; block < BLOCKS; block++)
-      fill_block(tile, block, content_t'($urandom_range(CLASS_RANDOM, 0)));
+      for (int block = 0; block < BLOCKS; block++) begin
+        fill_block(tile, block, content_t'($urandom_range(CLASS_RANDOM, 0)));
+      end
       if ($urandom_range(5, 0) == 0) send_drop(tile, 10);
       else send_tile(tile, $urandom_range(10, 0));
     end
@@ -768,7 +777,7 @@ module tb;
     dir_end_drop   = drop;
     dir_end_poison = poison;
     dir_end_desc   = $urandom;
-    dir_end_crc    = $urandom;
+    dir_end_crc    = 16'($urandom);
     wait_taken();
     dir_end_valid = 1'b0;
   endtask
@@ -812,8 +821,9 @@ module tb;
            "direct packer: %0d words written, expected %0d", direct_words.size(), expect_words));
     foreach (direct_words[i]) begin
       logic [31:0] value = '0;
-      for (int position = 0; position < 32; position++)
-      value = {value[30:0], direct_code[32*i+position]};
+      for (int position = 0; position < 32; position++) begin
+        value = {value[30:0], direct_code[32*i+position]};
+      end
       if (i < expect_words && direct_words[i] != value) begin
         fail($sformatf("direct packer word %0d: %h, expected %h", i, direct_words[i], value));
         break;
