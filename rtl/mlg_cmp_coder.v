@@ -92,7 +92,6 @@ module mlg_cmp_coder (
   );
 
   // Costs and choice
-  wire cst_split_done;
   wire [SPLIT_COSTS_W-1:0] cst_split_costs;
   wire cst_done;
   wire [8:0] cst_se_cost;
@@ -106,7 +105,6 @@ module mlg_cmp_coder (
       .prd_valid      (prd_valid),
       .prd_delta      (prd_delta),
       .prd_beat       (cod_beat),
-      .cst_split_done (cst_split_done),
       .cst_split_costs(cst_split_costs),
       .cst_done       (cst_done),
       .cst_se_cost    (cst_se_cost),
@@ -116,7 +114,6 @@ module mlg_cmp_coder (
   mlg_cmp_select u_select (
       .clk            (clk),
       .rst_n          (rst_n),
-      .cst_split_done (cst_split_done),
       .cst_split_costs(cst_split_costs),
       .cst_done       (cst_done),
       .cst_se_cost    (cst_se_cost),
@@ -134,10 +131,6 @@ module mlg_cmp_coder (
   reg cod_half_b;
   reg cod_end_valid_b;
   reg cod_end_drop_b;
-  reg cod_first_c;
-  reg cod_half_c;
-  reg cod_end_valid_c;
-  reg cod_end_drop_c;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -149,10 +142,6 @@ module mlg_cmp_coder (
       cod_half_b      <= 1'b0;
       cod_end_valid_b <= 1'b0;
       cod_end_drop_b  <= 1'b0;
-      cod_first_c     <= 1'b0;
-      cod_half_c      <= 1'b0;
-      cod_end_valid_c <= 1'b0;
-      cod_end_drop_c  <= 1'b0;
     end else begin
       cod_first_a     <= cod_first_block;
       cod_half_a      <= cod_half_q;
@@ -162,10 +151,6 @@ module mlg_cmp_coder (
       cod_half_b      <= cod_half_a;
       cod_end_valid_b <= cod_end_valid_a;
       cod_end_drop_b  <= cod_end_drop_a;
-      cod_first_c     <= cod_first_b;
-      cod_half_c      <= cod_half_b;
-      cod_end_valid_c <= cod_end_valid_b;
-      cod_end_drop_c  <= cod_end_drop_b;
     end
   end
 
@@ -173,20 +158,20 @@ module mlg_cmp_coder (
   reg [RUN_W-1:0] cod_run_q;
   reg cod_ref_pending_q;
 
-  wire cod_drop_c = cod_end_valid_c & cod_end_drop_c;
-  wire cod_good_c = cod_end_valid_c & ~cod_end_drop_c;
-  wire cod_block_c = cst_done & ~cst_zero;
-  wire cod_ref_now = ~cod_drop_c & (cod_first_c | cod_ref_pending_q);
-  wire cod_push = cod_drop_c | (cst_done & (~cst_zero | cod_good_c));
-  wire [RUN_W-1:0] cod_push_run = cod_drop_c ? {RUN_W{1'b0}} : (cod_block_c ? cod_run_q : cod_run_q + 1'b1);
+  wire cod_drop_b = cod_end_valid_b & cod_end_drop_b;
+  wire cod_good_b = cod_end_valid_b & ~cod_end_drop_b;
+  wire cod_block_b = cst_done & ~cst_zero;
+  wire cod_ref_now = ~cod_drop_b & (cod_first_b | cod_ref_pending_q);
+  wire cod_push = cod_drop_b | (cst_done & (~cst_zero | cod_good_b));
+  wire [RUN_W-1:0] cod_push_run = cod_drop_b ? {RUN_W{1'b0}} : (cod_block_b ? cod_run_q : cod_run_q + 1'b1);
   wire [JOB_W-1:0] cod_push_job = {
     cod_ref_now,
     cod_ref_block_q,
     cod_push_run,
-    cod_block_c,
-    cod_half_c,
-    cod_end_valid_c,
-    cod_end_drop_c
+    cod_block_b,
+    cod_half_b,
+    cod_end_valid_b,
+    cod_end_drop_b
   };
 
   always @(posedge clk or negedge rst_n) begin
@@ -275,7 +260,6 @@ module mlg_cmp_coder (
   );
 
   assign cod_tmr_fix = {frm_tmr_fix, sel_tmr_fix};
-  assign cod_busy = cod_tile_open_q | cod_end_valid_a | cod_end_valid_b | cod_end_valid_c | cst_split_done |
-      cst_done | cod_ref_pending_q | (cod_run_q != {RUN_W{1'b0}}) | job_valid | frm_busy;
+  assign cod_busy = cod_tile_open_q | cod_end_valid_a | cod_end_valid_b | cst_done | cod_ref_pending_q | (cod_run_q != {RUN_W{1'b0}}) | job_valid | frm_busy;
 
 endmodule

@@ -1,15 +1,13 @@
 // Option costs of a block, accumulated as its mapped values arrive two per
 // beat. Each cost is the option's full code length in bits, clipped at 511
-// because only costs up to that of no compression can win. The split and
-// fundamental sequence costs are complete one cycle after the block's last
-// beat, the second extension cost and the all-zero flag one cycle later.
+// because only costs up to that of no compression can win. All costs and the
+// all-zero flag are complete one cycle after the block's last beat.
 module mlg_cmp_cost (
     input  wire        clk,
     input  wire        rst_n,
     input  wire        prd_valid,
     input  wire [23:0] prd_delta,
     input  wire [ 2:0] prd_beat,
-    output wire        cst_split_done,
     output wire [98:0] cst_split_costs,
     output wire        cst_done,
     output wire [ 8:0] cst_se_cost,
@@ -66,8 +64,7 @@ module mlg_cmp_cost (
   reg cst_first_a;
   reg cst_last_a;
   reg cst_nonzero_a;
-  reg [SMALL_W-1:0] cst_pair_sum_a;
-  reg [SMALL_W-1:0] cst_pair_right_a;
+  reg [GAMMA_W-1:0] cst_gamma_a;
   reg cst_pair_big_a;
 
   wire [SMALL_W:0] cst_pair_small_sum = {1'b0, cst_left[SMALL_W-1:0]} + {1'b0, cst_right[SMALL_W-1:0]};
@@ -87,30 +84,25 @@ module mlg_cmp_cost (
   end
 
   always @(posedge clk) begin
-    cst_nonzero_a    <= (|cst_left) | (|cst_right);
-    cst_pair_sum_a   <= cst_pair_small_sum[SMALL_W-1:0];
-    cst_pair_right_a <= cst_right[SMALL_W-1:0];
-    cst_pair_big_a   <= cst_pair_big;
+    cst_nonzero_a <= (|cst_left) | (|cst_right);
+    cst_gamma_a <= triangle(
+        cst_pair_small_sum[SMALL_W-1:0]
+    ) + {{(GAMMA_W - SMALL_W) {1'b0}}, cst_right[SMALL_W-1:0]};
+    cst_pair_big_a <= cst_pair_big;
   end
 
-  // Split and fundamental sequence sums
-  reg cst_valid_b;
-  reg cst_first_b;
+  // Block sums
   reg cst_last_b;
   reg cst_nonzero_b;
-  reg [GAMMA_W-1:0] cst_gamma_b;
-  reg cst_pair_big_b;
+  reg cst_se_excluded_b;
+  reg [SAT_W-1:0] cst_se_sum_b;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cst_valid_b   <= 1'b0;
-      cst_first_b   <= 1'b0;
       cst_last_b    <= 1'b0;
       cst_nonzero_b <= 1'b0;
     end else begin
-      cst_valid_b <= cst_valid_a;
-      cst_first_b <= cst_first_a;
-      cst_last_b  <= cst_last_a;
+      cst_last_b <= cst_last_a;
       if (cst_valid_a) begin
         cst_nonzero_b <= (cst_nonzero_b & ~cst_first_a) | cst_nonzero_a;
       end
@@ -118,32 +110,11 @@ module mlg_cmp_cost (
   end
 
   always @(posedge clk) begin
-    cst_gamma_b <= triangle(cst_pair_sum_a) + {{(GAMMA_W - SMALL_W) {1'b0}}, cst_pair_right_a};
-    cst_pair_big_b <= cst_pair_big_a;
-  end
-
-  // Second extension sum
-  reg cst_done_c;
-  reg cst_zero_c;
-  reg cst_se_excluded_c;
-  reg [SAT_W-1:0] cst_se_sum_c;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cst_done_c <= 1'b0;
-      cst_zero_c <= 1'b0;
-    end else begin
-      cst_done_c <= cst_last_b;
-      cst_zero_c <= ~cst_nonzero_b;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (cst_valid_b) begin
-      cst_se_sum_c <= sat_add(
-          cst_first_b ? SE_BASE : cst_se_sum_c, {{(PAIR_SUM_W - GAMMA_W) {1'b0}}, cst_gamma_b}
+    if (cst_valid_a) begin
+      cst_se_sum_b <= sat_add(
+          cst_first_a ? SE_BASE : cst_se_sum_b, {{(PAIR_SUM_W - GAMMA_W) {1'b0}}, cst_gamma_a}
       );
-      cst_se_excluded_c <= (cst_se_excluded_c & ~cst_first_b) | cst_pair_big_b;
+      cst_se_excluded_b <= (cst_se_excluded_b & ~cst_first_a) | cst_pair_big_a;
     end
   end
 
@@ -166,9 +137,8 @@ module mlg_cmp_cost (
     end
   endgenerate
 
-  assign cst_split_done = cst_last_b;
-  assign cst_done = cst_done_c;
-  assign cst_se_cost = cst_se_excluded_c ? SAT_MAX : cst_se_sum_c;
-  assign cst_zero = cst_zero_c;
+  assign cst_done = cst_last_b;
+  assign cst_se_cost = cst_se_excluded_b ? SAT_MAX : cst_se_sum_b;
+  assign cst_zero = ~cst_nonzero_b;
 
 endmodule

@@ -1,13 +1,10 @@
-// Option choice of a block. The twelve split, fundamental sequence and no
-// compression costs are reduced to three in the cycle after the split sums
-// complete, and those three meet the second extension cost one cycle later.
-// Every compare keeps the lower option code on equal bits, which is the
-// specified tie order because the code is the option ID's first four bits.
-// The winner of a block with a nonzero value is held in a TMR register.
+// Option choice of a block, in the cycle after its costs complete. A tree of
+// compares keeps the lower option code on equal bits, which is the specified
+// tie order because the code is the option ID's first four bits. The winner
+// of a block with a nonzero value is held in a TMR register.
 module mlg_cmp_select (
     input  wire        clk,
     input  wire        rst_n,
-    input  wire        cst_split_done,
     input  wire [98:0] cst_split_costs,
     input  wire        cst_done,
     input  wire [ 8:0] cst_se_cost,
@@ -20,7 +17,7 @@ module mlg_cmp_select (
 
   localparam COST_W = 9;
   localparam SPLIT_OPTIONS = CMP_K_MAX + 1;
-  localparam CANDIDATES = SPLIT_OPTIONS + 1;
+  localparam CANDIDATES = SPLIT_OPTIONS + 2;
   localparam [COST_W-1:0] NO_COMP_COST = CMP_NO_COMP_BITS;
   localparam [CMP_ID_W-1:0] SE_CODE = 4'b0000;
 
@@ -33,43 +30,42 @@ module mlg_cmp_select (
     end
   endfunction
 
-  // Candidates in code order: fundamental sequence, k = 1 to 10, no compression
+  // Candidates in code order: second extension, fundamental sequence, k = 1 to 10, no compression
   wire [COST_W+CMP_ID_W-1:0] sel_candidate[0:CANDIDATES-1];
+
+  assign sel_candidate[0] = {cst_se_cost, SE_CODE};
 
   genvar split;
   generate
     for (split = 0; split < SPLIT_OPTIONS; split = split + 1) begin : g_candidate
       localparam [CMP_ID_W-1:0] CODE = CMP_ID_FS + split;
-      assign sel_candidate[split] = {cst_split_costs[split*COST_W+:COST_W], CODE};
+      assign sel_candidate[split+1] = {cst_split_costs[split*COST_W+:COST_W], CODE};
     end
   endgenerate
 
-  assign sel_candidate[SPLIT_OPTIONS] = {NO_COMP_COST, CMP_ID_NO_COMP};
+  assign sel_candidate[CANDIDATES-1] = {NO_COMP_COST, CMP_ID_NO_COMP};
 
-  // First two levels
-  reg [COST_W+CMP_ID_W-1:0] sel_best_s1[0:2];
-  integer group;
+  // Tree of four levels
+  wire [COST_W+CMP_ID_W-1:0] sel_level1[0:6];
+  wire [COST_W+CMP_ID_W-1:0] sel_level2[0:3];
+  wire [COST_W+CMP_ID_W-1:0] sel_level3[0:1];
 
-  always @(posedge clk) begin
-    if (cst_split_done) begin
-      for (group = 0; group < 3; group = group + 1) begin
-        sel_best_s1[group] <= pick(
-            pick(
-                sel_candidate[4*group], sel_candidate[4*group+1]
-            ),
-            pick(
-                sel_candidate[4*group+2], sel_candidate[4*group+3])
-        );
-      end
+  generate
+    for (split = 0; split < 6; split = split + 1) begin : g_level1
+      assign sel_level1[split] = pick(sel_candidate[2*split], sel_candidate[2*split+1]);
     end
-  end
+    for (split = 0; split < 3; split = split + 1) begin : g_level2
+      assign sel_level2[split] = pick(sel_level1[2*split], sel_level1[2*split+1]);
+    end
+  endgenerate
 
-  // Last two levels, second extension first
-  wire [COST_W+CMP_ID_W-1:0] sel_se = {cst_se_cost, SE_CODE};
-  wire [COST_W+CMP_ID_W-1:0] sel_low = pick(sel_se, sel_best_s1[0]);
-  wire [COST_W+CMP_ID_W-1:0] sel_high = pick(sel_best_s1[1], sel_best_s1[2]);
-  wire [CMP_ID_W-1:0] sel_best = (sel_low[COST_W+CMP_ID_W-1:CMP_ID_W] <= sel_high[COST_W+CMP_ID_W-1:CMP_ID_W]) ?
-      sel_low[CMP_ID_W-1:0] : sel_high[CMP_ID_W-1:0];
+  assign sel_level1[6] = sel_candidate[CANDIDATES-1];
+  assign sel_level2[3] = sel_level1[6];
+  assign sel_level3[0] = pick(sel_level2[0], sel_level2[1]);
+  assign sel_level3[1] = pick(sel_level2[2], sel_level2[3]);
+
+  wire [CMP_ID_W-1:0] sel_best = (sel_level3[0][COST_W+CMP_ID_W-1:CMP_ID_W] <=
+      sel_level3[1][COST_W+CMP_ID_W-1:CMP_ID_W]) ? sel_level3[0][CMP_ID_W-1:0] : sel_level3[1][CMP_ID_W-1:0];
 
   wire sel_option_write = cst_done & ~cst_zero;
 

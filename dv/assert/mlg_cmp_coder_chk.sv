@@ -17,10 +17,10 @@ module mlg_cmp_coder_chk (
     input logic        cod_busy,
     input logic        cod_half_q,
     input logic        cod_push,
-    input logic        cod_block_c,
-    input logic        cod_drop_c,
-    input logic        cod_good_c,
-    input logic        cod_half_c,
+    input logic        cod_block_b,
+    input logic        cod_drop_b,
+    input logic        cod_good_b,
+    input logic        cod_half_b,
     input logic        cst_done,
     input logic [ 4:0] cod_run_q,
     input logic [ 3:0] job_count_q,
@@ -59,11 +59,11 @@ module mlg_cmp_coder_chk (
       job_reads <= 1'b0;
     end else begin
       for (int half = 0; half < 2; half++) begin
-        if (cod_push && cod_block_c && !cod_drop_c && cod_half_c == half)
+        if (cod_push && cod_block_b && !cod_drop_b && cod_half_b == half)
           half_pending[half] <= 1'b1;
         else if (pop_reads && job_head_half == half) half_pending[half] <= 1'b0;
       end
-      if (cod_push && cod_block_c) option_pending <= 1'b1;
+      if (cod_push && cod_block_b) option_pending <= 1'b1;
       else if (pop_block) option_pending <= 1'b0;
       if (prd_end_valid && !prd_end_drop) end_pending <= 1'b1;
       else if (cod_end_valid && !cod_end_drop && pck_piece_ready) end_pending <= 1'b0;
@@ -118,7 +118,7 @@ module mlg_cmp_coder_chk (
 
   // Blocks and runs
   a_good_end_with_block :
-  assert property (cod_good_c |-> cst_done);
+  assert property (cod_good_b |-> cst_done);
   a_run_length :
   assert property (cod_run_q <= RUN_MAX);
   a_option_code :
@@ -128,7 +128,7 @@ module mlg_cmp_coder_chk (
   a_store_half_free :
   assert property (prd_valid |-> !half_pending[cod_half_q]);
   a_option_free :
-  assert property (cod_push && cod_block_c |-> !option_pending || pop_block);
+  assert property (cod_push && cod_block_b |-> !option_pending || pop_block);
   a_end_fields_free :
   assert property (prd_end_valid && !prd_end_drop |-> !end_pending);
   a_parity_at_read :
@@ -157,10 +157,10 @@ bind mlg_cmp_coder mlg_cmp_coder_chk u_coder_chk (
     .cod_busy        (cod_busy),
     .cod_half_q      (cod_half_q),
     .cod_push        (cod_push),
-    .cod_block_c     (cod_block_c),
-    .cod_drop_c      (cod_drop_c),
-    .cod_good_c      (cod_good_c),
-    .cod_half_c      (cod_half_c),
+    .cod_block_b     (cod_block_b),
+    .cod_drop_b      (cod_drop_b),
+    .cod_good_b      (cod_good_b),
+    .cod_half_b      (cod_half_b),
     .cst_done        (cst_done),
     .cod_run_q       (cod_run_q),
     .job_count_q     (job_count_q),
