@@ -20,7 +20,6 @@ module mlg_cmp_cost (
   localparam [SAT_W-1:0] SAT_MAX = {SAT_W{1'b1}};
   localparam SPLIT_OPTIONS = CMP_K_MAX + 1;
   localparam PAIR_SUM_W = CMP_DELTA_W + 1;
-  localparam SMALL_W = 5;
   localparam GAMMA_W = 10;
   localparam [SAT_W-1:0] FS_BASE = 9'd20;
   localparam [SAT_W-1:0] SPLIT_STEP = 9'd16;
@@ -37,23 +36,6 @@ module mlg_cmp_cost (
     end
   endfunction
 
-  // Triangular number s(s+1)/2 of a pair sum below 32, halving the even factor
-  function [GAMMA_W-1:0] triangle;
-    input [SMALL_W-1:0] pair_sum;
-    reg [GAMMA_W-1:0] whole;
-    reg [GAMMA_W-1:0] half;
-    begin
-      if (pair_sum[0]) begin
-        whole = {{(GAMMA_W - SMALL_W) {1'b0}}, pair_sum};
-        half  = {{(GAMMA_W - SMALL_W + 1) {1'b0}}, pair_sum[SMALL_W-1:1]} + 1'b1;
-      end else begin
-        whole = {{(GAMMA_W - SMALL_W) {1'b0}}, pair_sum} + 1'b1;
-        half  = {{(GAMMA_W - SMALL_W + 1) {1'b0}}, pair_sum[SMALL_W-1:1]};
-      end
-      triangle = whole * half;
-    end
-  endfunction
-
   wire [CMP_DELTA_W-1:0] cst_left = prd_delta[CMP_DELTA_W-1:0];
   wire [CMP_DELTA_W-1:0] cst_right = prd_delta[2*CMP_DELTA_W-1:CMP_DELTA_W];
   wire cst_first_beat = prd_beat == 3'd0;
@@ -67,9 +49,15 @@ module mlg_cmp_cost (
   reg [GAMMA_W-1:0] cst_gamma_a;
   reg cst_pair_big_a;
 
-  wire [SMALL_W:0] cst_pair_small_sum = {1'b0, cst_left[SMALL_W-1:0]} + {1'b0, cst_right[SMALL_W-1:0]};
-  wire cst_pair_big = (|cst_left[CMP_DELTA_W-1:SMALL_W]) | (|cst_right[CMP_DELTA_W-1:SMALL_W]) |
-      cst_pair_small_sum[SMALL_W];
+  wire [GAMMA_W-1:0] cst_gamma;
+  wire cst_pair_big;
+
+  mlg_cmp_gamma u_gamma (
+      .gam_left (cst_left),
+      .gam_right(cst_right),
+      .gam_value(cst_gamma),
+      .gam_big  (cst_pair_big)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -85,9 +73,7 @@ module mlg_cmp_cost (
 
   always @(posedge clk) begin
     cst_nonzero_a <= (|cst_left) | (|cst_right);
-    cst_gamma_a <= triangle(
-        cst_pair_small_sum[SMALL_W-1:0]
-    ) + {{(GAMMA_W - SMALL_W) {1'b0}}, cst_right[SMALL_W-1:0]};
+    cst_gamma_a <= cst_gamma;
     cst_pair_big_a <= cst_pair_big;
   end
 

@@ -41,7 +41,6 @@ module mlg_cmp_form (
   localparam ENTRY_W = CMP_DELTA_W + 1;
   localparam POS_W = 8;
   localparam [POS_W-1:0] POS_MAX = {POS_W{1'b1}};
-  localparam SMALL_W = 5;
   localparam GAMMA_W = 10;
   localparam WINDOW_W = CMP_PIECE_W;
   localparam WINDOW_INDEX_W = 6;
@@ -84,22 +83,6 @@ module mlg_cmp_form (
     end
   endfunction
 
-  function [GAMMA_W-1:0] triangle;
-    input [SMALL_W-1:0] pair_sum;
-    reg [GAMMA_W-1:0] whole;
-    reg [GAMMA_W-1:0] half;
-    begin
-      if (pair_sum[0]) begin
-        whole = {{(GAMMA_W - SMALL_W) {1'b0}}, pair_sum};
-        half  = {{(GAMMA_W - SMALL_W + 1) {1'b0}}, pair_sum[SMALL_W-1:1]} + 1'b1;
-      end else begin
-        whole = {{(GAMMA_W - SMALL_W) {1'b0}}, pair_sum} + 1'b1;
-        half  = {{(GAMMA_W - SMALL_W + 1) {1'b0}}, pair_sum[SMALL_W-1:1]};
-      end
-      triangle = whole * half;
-    end
-  endfunction
-
   // Job state
   reg frm_active_q;
   reg [STEP_W-1:0] frm_step_q;
@@ -139,37 +122,33 @@ module mlg_cmp_form (
   wire frm_parity_fail = |frm_value_bad;
   wire [CMP_ID_W-1:0] frm_option_next = frm_parity_fail ? CMP_ID_NO_COMP : sel_option;
 
-  // Sequence lengths of the chosen option, the first without its one
+  // Sequence lengths of the chosen option, the first without its one, clipped at 255
   wire sel_is_se = sel_option == SE_CODE;
   wire [CMP_K_W-1:0] sel_k = sel_option - CMP_ID_FS;
   wire [POS_W-1:0] frm_length[0:VALUES-1];
 
   generate
     for (value = 0; value < VALUES; value = value + 1) begin : g_length
-      wire [CMP_DELTA_W-1:0] shifted = frm_stored[value] >> sel_k;
-      wire [POS_W-1:0] split_size = (|shifted[CMP_DELTA_W-1:POS_W]) ? POS_MAX : shifted[POS_W-1:0];
-      wire [POS_W-1:0] size;
+      localparam [0:0] ONE = (value == 0) ? 1'b0 : 1'b1;
+      wire [CMP_DELTA_W:0] split_sum = {1'b0, frm_stored[value] >> sel_k} + {{CMP_DELTA_W{1'b0}}, ONE};
+      wire [POS_W-1:0] split_size = (|split_sum[CMP_DELTA_W:POS_W]) ? POS_MAX : split_sum[POS_W-1:0];
 
       if (value < PAIRS) begin : g_pair
-        wire [CMP_DELTA_W-1:0] left = frm_stored[2*value];
-        wire [CMP_DELTA_W-1:0] right = frm_stored[2*value+1];
-        wire [SMALL_W:0] small_sum = {1'b0, left[SMALL_W-1:0]} + {1'b0, right[SMALL_W-1:0]};
-        wire big = (|left[CMP_DELTA_W-1:SMALL_W]) | (|right[CMP_DELTA_W-1:SMALL_W]) | small_sum[SMALL_W];
-        wire [GAMMA_W-1:0] gamma = triangle(
-            small_sum[SMALL_W-1:0]
-        ) + {{(GAMMA_W - SMALL_W) {1'b0}}, right[SMALL_W-1:0]};
-        wire [POS_W-1:0] se_size = (big | (|gamma[GAMMA_W-1:POS_W])) ? POS_MAX : gamma[POS_W-1:0];
-        assign size = sel_is_se ? se_size : split_size;
-      end else begin : g_single
-        assign size = sel_is_se ? {POS_W{1'b0}} : split_size;
-      end
+        wire [GAMMA_W-1:0] gamma;
+        wire big;
+        wire [GAMMA_W:0] gamma_sum = {1'b0, gamma} + {{GAMMA_W{1'b0}}, ONE};
 
-      if (value == 0) begin : g_first
-        assign frm_length[value] = size;
-      end else begin : g_next
-        assign frm_length[value] = (sel_is_se && value >= PAIRS) ? {POS_W{1'b0}} : sat_add(
-            size, 8'd1
+        mlg_cmp_gamma u_gamma (
+            .gam_left (frm_stored[2*value]),
+            .gam_right(frm_stored[2*value+1]),
+            .gam_value(gamma),
+            .gam_big  (big)
         );
+
+        wire [POS_W-1:0] se_size = (big | (|gamma_sum[GAMMA_W:POS_W])) ? POS_MAX : gamma_sum[POS_W-1:0];
+        assign frm_length[value] = sel_is_se ? se_size : split_size;
+      end else begin : g_single
+        assign frm_length[value] = sel_is_se ? {POS_W{1'b0}} : split_size;
       end
     end
   endgenerate

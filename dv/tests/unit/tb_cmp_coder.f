@@ -1,6 +1,7 @@
 +incdir+rtl/include
 rtl/mlg_tmr_copy.v
 rtl/mlg_tmr_reg.v
+rtl/mlg_cmp_gamma.v
 rtl/mlg_cmp_cost.v
 rtl/mlg_cmp_select.v
 rtl/mlg_cmp_store.v
