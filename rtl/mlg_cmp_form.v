@@ -3,8 +3,9 @@
 // fundamental sequence lengths of the chosen option in the same cycle. Two
 // more cycles turn the lengths into the positions of the sequence's ones.
 // Meanwhile the reference sample and the head (zero-block run and option ID)
-// go out, then the sequence in windows of 64 bits and the split remainders or
-// the raw values. The end marker goes with the job's last piece.
+// go out, then the sequence in windows of 64 bits and the split remainders.
+// A block without compression sends its first three values with the head and
+// the rest in three pieces. The end marker goes with the job's last piece.
 module mlg_cmp_form (
     input  wire         clk,
     input  wire         rst_n,
