@@ -37,6 +37,7 @@ module tb;
     logic [15:0] crc;
     int drop_beats;  // beats sent before a drop, -1 for a good tile
     bit drop_with_item;
+    int drop_gap;  // idle cycles before a drop end that comes alone
     int flip_block;  // block whose stored value is upset, -1 for none
     int flip_column;
     int flip_bit;
@@ -57,6 +58,23 @@ module tb;
   logic prd_end_drop = 1'b0;
   logic [31:0] prd_end_desc = '0;
   logic [15:0] prd_end_crc = '0;
+
+  // Fields that carry no item are not the driver's: they hold junk, either
+  // drawn anew every cycle or held from the last item as the predictor does
+  bit junk_hold = 1'b0;
+  logic [23:0] junk_delta = 24'($urandom);
+  logic [6:0] junk_index = 7'($urandom);
+  logic [11:0] junk_ref = 12'($urandom);
+  logic junk_end_drop = 1'($urandom);
+  logic [31:0] junk_end_desc = $urandom;
+  logic [15:0] junk_end_crc = 16'($urandom);
+
+  wire [23:0] in_delta = prd_valid ? prd_delta : junk_delta;
+  wire [6:0] in_index = prd_valid ? prd_index : junk_index;
+  wire [11:0] in_ref = prd_valid ? prd_ref : junk_ref;
+  wire in_end_drop = prd_end_valid ? prd_end_drop : junk_end_drop;
+  wire [31:0] in_end_desc = prd_end_valid ? prd_end_desc : junk_end_desc;
+  wire [15:0] in_end_crc = prd_end_valid ? prd_end_crc : junk_end_crc;
 
   wire cod_piece_valid;
   wire [63:0] cod_piece_data;
@@ -106,17 +124,39 @@ module tb;
 
   always #5 clk = ~clk;
 
+  always @(posedge clk) begin
+    if (junk_hold) begin
+      if (prd_valid) begin
+        junk_delta <= prd_delta;
+        junk_index <= prd_index;
+        junk_ref   <= prd_ref;
+      end
+      if (prd_end_valid) begin
+        junk_end_drop <= prd_end_drop;
+        junk_end_desc <= prd_end_desc;
+        junk_end_crc  <= prd_end_crc;
+      end
+    end else begin
+      junk_delta <= 24'($urandom);
+      junk_index <= 7'($urandom);
+      junk_ref <= 12'($urandom);
+      junk_end_drop <= 1'($urandom);
+      junk_end_desc <= $urandom;
+      junk_end_crc <= 16'($urandom);
+    end
+  end
+
   mlg_cmp_coder u_coder (
       .clk             (clk),
       .rst_n           (rst_n),
       .prd_valid       (prd_valid),
-      .prd_delta       (prd_delta),
-      .prd_index       (prd_index),
-      .prd_ref         (prd_ref),
+      .prd_delta       (in_delta),
+      .prd_index       (in_index),
+      .prd_ref         (in_ref),
       .prd_end_valid   (prd_end_valid),
-      .prd_end_drop    (prd_end_drop),
-      .prd_end_desc    (prd_end_desc),
-      .prd_end_crc     (prd_end_crc),
+      .prd_end_drop    (in_end_drop),
+      .prd_end_desc    (in_end_desc),
+      .prd_end_crc     (in_end_crc),
       .pck_piece_ready (pck_piece_ready),
       .cod_piece_valid (cod_piece_valid),
       .cod_piece_data  (cod_piece_data),
@@ -393,6 +433,7 @@ module tb;
     tile.crc = 16'($urandom);
     tile.drop_beats = -1;
     tile.drop_with_item = 1'b0;
+    tile.drop_gap = $urandom_range(2, 0);
     tile.flip_block = -1;
     for (int block = 0; block < BLOCKS; block++) fill_block(tile, block, CLASS_ZERO);
     return tile;
@@ -439,13 +480,13 @@ module tb;
       prd_end_drop = 1'b0;
       prd_end_desc = $urandom;
       prd_end_crc = 16'($urandom);
-      if (beat == BEATS - 1) begin
+      if (beat == beats - 1 && tile.drop_with_item) begin
+        prd_end_valid = 1'b1;
+        prd_end_drop  = 1'b1;
+      end else if (beat == BEATS - 1 && tile.drop_beats < 0) begin
         prd_end_valid = 1'b1;
         prd_end_desc  = tile.desc;
         prd_end_crc   = tile.crc;
-      end else if (beat == beats - 1 && tile.drop_with_item) begin
-        prd_end_valid = 1'b1;
-        prd_end_drop  = 1'b1;
       end
       if (beat % 8 == 7 && beat / 8 == tile.flip_block) begin
         flip_half = store_half;
@@ -453,14 +494,14 @@ module tb;
       end
       if (beat % 8 == 7) store_half = ~store_half;
       @(negedge clk);
-      if (beat == BEATS - 1) last_beat_time = $realtime;
+      if (beat == BEATS - 1 && tile.drop_beats < 0) last_beat_time = $realtime;
       if (flip_due) begin
         upset_store(tile, flip_half);
         flip_due = 1'b0;
       end
     end
     if (tile.drop_beats >= 0 && !tile.drop_with_item) begin
-      if (tile.drop_beats > 0) idle($urandom_range(2, 0));
+      if (tile.drop_beats > 0) idle(tile.drop_gap);
       prd_valid = 1'b0;
       prd_end_valid = 1'b1;
       prd_end_drop = 1'b1;
@@ -607,8 +648,43 @@ module tb;
     send_tile(tile, bubble_pct);
   endtask
 
+  task automatic random_tile(input int bubble_pct);
+    tile_c tile = new_tile();
+    for (int block = 0; block < BLOCKS; block++) begin
+      fill_block(tile, block, content_t'($urandom_range(CLASS_RANDOM, 1)));
+    end
+    send_tile(tile, bubble_pct);
+  endtask
+
+  // A tile dropped after a given number of beats, its end alone or with the
+  // last beat, and a coded tile right behind it
+  task automatic drop_then_tile(input int beats, input bit with_item);
+    tile_c tile = new_tile();
+    for (int block = 0; block < BLOCKS; block++) fill_block(tile, block, CLASS_RANDOM);
+    tile.drop_beats = beats;
+    tile.drop_with_item = with_item;
+    tile.drop_gap = 0;
+    send_tile(tile, 0);
+    random_tile(0);
+  endtask
+
   task automatic run_tiles();
     tile_c tile;
+
+    // Coded tiles straight after reset
+    repeat (3) random_tile(0);
+
+    // Drops at every beat position, with the idle fields held as the
+    // predictor holds them and then drawn at random
+    for (int hold = 1; hold >= 0; hold--) begin
+      junk_hold = hold[0];
+      for (int beats = 0; beats <= BEATS; beats++) begin
+        if (beats < BEATS) drop_then_tile(beats, 1'b0);
+        if (beats > 0) drop_then_tile(beats, 1'b1);
+      end
+    end
+    junk_hold = 1'b0;
+    $display("tb_cmp_coder: drops at every beat done at cycle %0d", cycles);
 
     // Flat tile, then runs ending at a block and at the tile end
     tile = new_tile();
