@@ -123,6 +123,8 @@ module mlg_cmp_coder (
   );
 
   // Block facts and end markers, in step with the costs
+  // The drop flag is taken only with its end marker, because the end fields
+  // between markers hold whatever the predictor last carried.
   reg cod_first_a;
   reg cod_half_a;
   reg cod_end_valid_a;
@@ -146,7 +148,7 @@ module mlg_cmp_coder (
       cod_first_a     <= cod_first_block;
       cod_half_a      <= cod_half_q;
       cod_end_valid_a <= prd_end_valid;
-      cod_end_drop_a  <= prd_end_drop;
+      cod_end_drop_a  <= prd_end_valid & prd_end_drop;
       cod_first_b     <= cod_first_a;
       cod_half_b      <= cod_half_a;
       cod_end_valid_b <= cod_end_valid_a;
@@ -165,13 +167,7 @@ module mlg_cmp_coder (
   wire cod_push = cod_drop_b | (cst_done & (~cst_zero | cod_good_b));
   wire [RUN_W-1:0] cod_push_run = cod_drop_b ? {RUN_W{1'b0}} : (cod_block_b ? cod_run_q : cod_run_q + 1'b1);
   wire [JOB_W-1:0] cod_push_job = {
-    cod_ref_now,
-    cod_ref_block_q,
-    cod_push_run,
-    cod_block_b,
-    cod_half_b,
-    cod_end_valid_b,
-    cod_end_drop_b
+    cod_ref_now, cod_ref_block_q, cod_push_run, cod_block_b, cod_half_b, cod_end_valid_b, cod_drop_b
   };
 
   always @(posedge clk or negedge rst_n) begin
