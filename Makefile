@@ -185,6 +185,9 @@ $(PNR_DIR)/%.result: FORCE
 # "PASS <name>". TOP_TEST_DEPS are built first.
 
 TEST_DIR := $(BUILD_DIR)/test
+# Unit tests whose design starts from random flip-flop values instead of
+# unknowns, with the modules that do so
+RANDOM_START_tb_cmp_coder := mlg_cmp_coder mlg_cmp_packer
 KNOWN_FAILURES := dv/tests/known_failures.txt
 UNIT_TESTS := $(basename $(notdir $(sort $(wildcard dv/tests/unit/tb_*.sv))))
 TOP_TESTS ?=
