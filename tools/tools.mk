@@ -7,8 +7,11 @@ SRAM_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
 # Simulator
 SIM := poppy
 SIM_FLAGS ?=
+# $(call SIM_START,testbench,seed): two-state random start of the modules in RANDOM_START_<test>
+SIM_START_MODULES = $(RANDOM_START_$(basename $(notdir $(1))))
+SIM_START = $(if $(SIM_START_MODULES),--two-state=random:$(2) $(SIM_START_MODULES:%=--two-state-module %))
 # $(call SIM_CMD,file list,testbench,seed): compile and run a testbench with top tb
-SIM_CMD = $(SIM) sim $(SIM_FLAGS) -f $(1) $(2) --top tb --seed $(3)
+SIM_CMD = $(SIM) sim $(SIM_FLAGS) $(call SIM_START,$(2),$(3)) -f $(1) $(2) --top tb --seed $(3)
 # Verilator-compatible C++ build for the top-level harness
 VERILATE := $(SIM) verilate
 
