@@ -1477,7 +1477,7 @@ A decoder reads the reference sample, then per block reads 4 bits, and when they
 Upsets inside the coder
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The coder keeps the δ of each block in a block store with one even parity bit per value while it chooses the option, and codes the block from the stored values. A block whose stored values fail parity when they are read is coded with no compression from the stored values, counts once in PARITY_ERRORS, sets the PARITY cause and poisons the packet. The chosen option is TMR-held. The packer never places more than 99 words for one tile. A code that would need more (which only a fault in the coder can cause) is cut after word 99, the code length field then says 3,168, the tile counts in OVERRUNS, sets the OVERRUN cause and its packet is poisoned. In all these cases the packet keeps its length limit, and no other packet changes.
+The coder keeps the δ of each block in a block store with one even parity bit per value while it chooses the option, and codes the block from the stored values. A block whose stored values fail parity when they are read is coded with no compression from the stored values, counts once in PARITY_ERRORS, sets the PARITY cause and poisons the packet. The chosen option is TMR-held. The packer never places more than 99 words for one tile. A code that would need more (which only a fault in the coder can cause) is cut after word 99, which then hold its first 3,168 bits, the code length field says 3,168, the tile counts in OVERRUNS, sets the OVERRUN cause and its packet is poisoned. In all these cases the packet keeps its length limit, and no other packet changes.
 
 Packets
 -------
@@ -1490,7 +1490,7 @@ Each admitted tile whose last beat is accepted becomes one CCSDS Space Packet of
    * - Bytes
      - Content
    * - 0 to 1
-     - Version 0, type 0, secondary header flag 1, APID: 0b00001 followed by the 11-bit APID of channel c
+     - Bits 15:13 version 0, bit 12 type 0, bit 11 secondary header flag 1, bits 10:0 the APID of channel c
    * - 2 to 3
      - Sequence flags 0b11 followed by the 14-bit sequence count of channel c
    * - 4 to 5
@@ -1506,7 +1506,7 @@ Each admitted tile whose last beat is accepted becomes one CCSDS Space Packet of
    * - 16 to 4N + 15
      - Code words 1 to N
    * - 4N + 16 to 4N + 19
-     - Error control word: 16 zero bits, then the CRC-16 of bytes 0 to 4N + 15
+     - Error control word: 16 zero bits, then the CRC-16 of bytes 0 to 4N + 15 as they are sent
 
 CRC-16 here is the CCITT polynomial x^16 + x^12 + x^5 + 1, with the register set to 0xFFFF, bits taken MSB first, and no final inversion (the check value of the ASCII string "123456789" is 0x29B1). The raw-pixel CRC runs over the 256 pixels in raster order, each as two bytes with the high byte first (bits 15:12 zero), and is computed at the input before any processing, so the ground can check every decoded tile end to end. The sequence count of channel c counts the packets of channel c sent before this one since reset, modulo 16,384. The APID is the value that APIDc holds in the cycle before the edge at which the packet's first word is first presented at the port, so a write that completes at that edge applies to the next packet. The sequence count advances at the same edge.
 
