@@ -7,8 +7,6 @@ rtl/mlg_tmr_reg.v
 rtl/mlg_prng_step.v
 rtl/mlg_ingest.v
 rtl/mlg_hasher.v
-rtl/mlg_weight_ecc_enc.v
-rtl/mlg_weight_ecc_dec.v
 rtl/mlg_enc_conv1.v
 rtl/mlg_enc_front.v
 rtl/mlg_enc_maps.v

@@ -227,8 +227,8 @@ module mlg_bank #(
 
   // Syndrome
   mlg_secded_enc #(
-      .NUM_CHANNELS(NUM_CHANNELS),
-      .BANK_DEPTH  (BANK_DEPTH)
+      .DATA_W (DATA_W),
+      .CHECK_W(CHECK_W)
   ) u_recheck (
       .enc_data (bnk_data_s3),
       .enc_check(bnk_recheck_s3)
@@ -241,8 +241,8 @@ module mlg_bank #(
 
   // Correction
   mlg_secded_dec #(
-      .NUM_CHANNELS(NUM_CHANNELS),
-      .BANK_DEPTH  (BANK_DEPTH)
+      .DATA_W (DATA_W),
+      .CHECK_W(CHECK_W)
   ) u_decode (
       .dec_data         (bnk_data_s4),
       .dec_syndrome     (bnk_syndrome_s4),
@@ -288,16 +288,16 @@ module mlg_bank #(
   // keeps the grant off the encoder's input. Clear writes carry the zero
   // word, whose check byte is zero too.
   mlg_secded_enc #(
-      .NUM_CHANNELS(NUM_CHANNELS),
-      .BANK_DEPTH  (BANK_DEPTH)
+      .DATA_W (DATA_W),
+      .CHECK_W(CHECK_W)
   ) u_encode (
       .enc_data (bnk_merged_s5),
       .enc_check(bnk_merged_check_s5)
   );
 
   mlg_secded_enc #(
-      .NUM_CHANNELS(NUM_CHANNELS),
-      .BANK_DEPTH  (BANK_DEPTH)
+      .DATA_W (DATA_W),
+      .CHECK_W(CHECK_W)
   ) u_encode_host (
       .enc_data (bnk_wr_data),
       .enc_check(bnk_host_check_s5)

@@ -306,12 +306,12 @@ module mlg_enc_weights #(
       wt_wb_write ? wt_wb_row_r : wt_walk_row_r;
   assign wt_wr_data = wt_host_write ? hst_wdata : wt_wb_data_r;
 
-  mlg_weight_ecc_enc #(
-      .NUM_CHANNELS(NUM_CHANNELS),
-      .BANK_DEPTH  (BANK_DEPTH)
+  mlg_secded_enc #(
+      .DATA_W (WEIGHT_ROW_W),
+      .CHECK_W(WEIGHT_CHECK_W)
   ) u_wr_ecc (
-      .wecc_data (wt_wr_data),
-      .wecc_check(wt_wr_check)
+      .enc_data (wt_wr_data),
+      .enc_check(wt_wr_check)
   );
 
   mlg_ram_1p #(
@@ -362,25 +362,25 @@ module mlg_enc_weights #(
   end
 
   // Decode
-  mlg_weight_ecc_enc #(
-      .NUM_CHANNELS(NUM_CHANNELS),
-      .BANK_DEPTH  (BANK_DEPTH)
+  mlg_secded_enc #(
+      .DATA_W (WEIGHT_ROW_W),
+      .CHECK_W(WEIGHT_CHECK_W)
   ) u_rd_ecc (
-      .wecc_data (wt_rd_code_s2[WEIGHT_ROW_W-1:0]),
-      .wecc_check(wt_rd_recheck)
+      .enc_data (wt_rd_code_s2[WEIGHT_ROW_W-1:0]),
+      .enc_check(wt_rd_recheck)
   );
 
   assign wt_rd_syndrome = wt_rd_recheck ^ wt_rd_code_s2[WEIGHT_CODE_W-1:WEIGHT_ROW_W];
 
-  mlg_weight_ecc_dec #(
-      .NUM_CHANNELS(NUM_CHANNELS),
-      .BANK_DEPTH  (BANK_DEPTH)
+  mlg_secded_dec #(
+      .DATA_W (WEIGHT_ROW_W),
+      .CHECK_W(WEIGHT_CHECK_W)
   ) u_rd_dec (
-      .wdec_data         (wt_rd_code_s2[WEIGHT_ROW_W-1:0]),
-      .wdec_syndrome     (wt_rd_syndrome),
-      .wdec_fixed_data   (wt_rd_fixed),
-      .wdec_corrected    (wt_rd_corrected),
-      .wdec_uncorrectable(wt_rd_uncorr)
+      .dec_data         (wt_rd_code_s2[WEIGHT_ROW_W-1:0]),
+      .dec_syndrome     (wt_rd_syndrome),
+      .dec_fixed_data   (wt_rd_fixed),
+      .dec_corrected    (wt_rd_corrected),
+      .dec_uncorrectable(wt_rd_uncorr)
   );
 
   // Read stage 3, decoded row

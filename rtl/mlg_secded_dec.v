@@ -1,7 +1,9 @@
-// Hsiao SECDED correction of a 64-bit data word from its syndrome.
+// Hsiao SECDED correction of a DATA_W-bit word from its syndrome, with the
+// columns of mlg_secded_enc. A syndrome equal to one column is a single
+// error in that bit, and any other nonzero syndrome is uncorrectable.
 module mlg_secded_dec #(
-    parameter NUM_CHANNELS = 4,
-    parameter BANK_DEPTH   = 4096
+    parameter DATA_W  = 64,
+    parameter CHECK_W = 8
 ) (
     dec_data,
     dec_syndrome,
@@ -10,21 +12,17 @@ module mlg_secded_dec #(
     dec_uncorrectable
 );
 
-  `include "mlg_params.vh"
-
   input wire [DATA_W-1:0] dec_data;
   input wire [CHECK_W-1:0] dec_syndrome;
   output wire [DATA_W-1:0] dec_fixed_data;
   output wire dec_corrected;
   output wire dec_uncorrectable;
 
-  localparam HSIAO_LOW_WEIGHT = 3;
-  localparam HSIAO_HIGH_WEIGHT = 5;
-  localparam BYTE_VALUES = 256;
+  localparam LOW_WEIGHT = 3;
+  localparam HIGH_WEIGHT = 5;
+  localparam COLUMN_VALUES = 1 << CHECK_W;
 
-  // Data bit i's column is the i-th byte of weight 3 in increasing order for
-  // i < 56, then the weight-5 bytes in increasing order, and check bit j's
-  // column is 1 << j.
+  // Same column rule as the encoder
   function [CHECK_W-1:0] data_column;
     input integer bit_index;
     integer weight;
@@ -35,8 +33,8 @@ module mlg_secded_dec #(
     begin
       data_column = {CHECK_W{1'b0}};
       found = 0;
-      for (weight = HSIAO_LOW_WEIGHT; weight <= HSIAO_HIGH_WEIGHT; weight = weight + 2) begin
-        for (value = 0; value < BYTE_VALUES; value = value + 1) begin
+      for (weight = LOW_WEIGHT; weight <= HIGH_WEIGHT; weight = weight + 2) begin
+        for (value = 0; value < COLUMN_VALUES; value = value + 1) begin
           ones = 0;
           for (position = 0; position < CHECK_W; position = position + 1) begin
             ones = ones + ((value >> position) & 1);

@@ -1,24 +1,24 @@
-// Hsiao SECDED check byte of a 64-bit data word.
+// Hsiao SECDED check bits of a DATA_W-bit word. The memory words (64 + 8),
+// the conv2 weight rows (152 + 9) and any later user share this one code.
+// Data bit i's column is the i-th CHECK_W-bit value of weight 3 in
+// increasing order, then the weight-5 values in increasing order, so
+// DATA_W must not exceed the number of such values. Check bit j's column
+// is 1 << j.
 module mlg_secded_enc #(
-    parameter NUM_CHANNELS = 4,
-    parameter BANK_DEPTH   = 4096
+    parameter DATA_W  = 64,
+    parameter CHECK_W = 8
 ) (
     enc_data,
     enc_check
 );
 
-  `include "mlg_params.vh"
-
   input wire [DATA_W-1:0] enc_data;
   output wire [CHECK_W-1:0] enc_check;
 
-  localparam HSIAO_LOW_WEIGHT = 3;
-  localparam HSIAO_HIGH_WEIGHT = 5;
-  localparam BYTE_VALUES = 256;
+  localparam LOW_WEIGHT = 3;
+  localparam HIGH_WEIGHT = 5;
+  localparam COLUMN_VALUES = 1 << CHECK_W;
 
-  // Data bit i's column is the i-th byte of weight 3 in increasing order for
-  // i < 56, then the weight-5 bytes in increasing order, and check bit j's
-  // column is 1 << j.
   function [CHECK_W-1:0] data_column;
     input integer bit_index;
     integer weight;
@@ -29,8 +29,8 @@ module mlg_secded_enc #(
     begin
       data_column = {CHECK_W{1'b0}};
       found = 0;
-      for (weight = HSIAO_LOW_WEIGHT; weight <= HSIAO_HIGH_WEIGHT; weight = weight + 2) begin
-        for (value = 0; value < BYTE_VALUES; value = value + 1) begin
+      for (weight = LOW_WEIGHT; weight <= HIGH_WEIGHT; weight = weight + 2) begin
+        for (value = 0; value < COLUMN_VALUES; value = value + 1) begin
           ones = 0;
           for (position = 0; position < CHECK_W; position = position + 1) begin
             ones = ones + ((value >> position) & 1);

@@ -167,24 +167,24 @@
   assign landing_value = write_landing ? write_landing_value : rmw_landing_value[RMW_LAND-1];
 
   mlg_secded_enc #(
-      .NUM_CHANNELS(NUM_CHANNELS),
-      .BANK_DEPTH  (BANK_DEPTH)
+      .DATA_W (64),
+      .CHECK_W(8)
   ) u_landing_check (
       .enc_data (landing_value),
       .enc_check(landing_check)
   );
 
   mlg_secded_enc #(
-      .NUM_CHANNELS(NUM_CHANNELS),
-      .BANK_DEPTH  (BANK_DEPTH)
+      .DATA_W (64),
+      .CHECK_W(8)
   ) u_read_check_s2 (
       .enc_data (pipe_value[1]),
       .enc_check(read_check_s2)
   );
 
   mlg_secded_enc #(
-      .NUM_CHANNELS(NUM_CHANNELS),
-      .BANK_DEPTH  (BANK_DEPTH)
+      .DATA_W (64),
+      .CHECK_W(8)
   ) u_read_check_s3 (
       .enc_data (pipe_value[2]),
       .enc_check(read_check_s3)

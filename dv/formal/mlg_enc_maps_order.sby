@@ -30,9 +30,9 @@ prove: abc pdr
 cover: abc bmc3
 
 [script]
-lemmas: read_slang -D FV_LEMMAS_ONLY mlg_enc_maps_order_fv.sv mlg_encoder.v mlg_enc_maps.v mlg_enc_conv2.v mlg_enc_weights.v mlg_weight_ecc_enc.v mlg_weight_ecc_dec.v mlg_prng_step.v mlg_tmr_reg.v mlg_tmr_copy.v mlg_ram_1p.v --top mlg_enc_maps_order_fv
-prove: read_slang -D FV_ASSUME_LEMMAS mlg_enc_maps_order_fv.sv mlg_encoder.v mlg_enc_maps.v mlg_enc_conv2.v mlg_enc_weights.v mlg_weight_ecc_enc.v mlg_weight_ecc_dec.v mlg_prng_step.v mlg_tmr_reg.v mlg_tmr_copy.v mlg_ram_1p.v --top mlg_enc_maps_order_fv
-cover: read_slang -D FV_ASSUME_LEMMAS -D FV_LEMMAS_ONLY -D FV_REACH -D FV_REACH_READ mlg_enc_maps_order_fv.sv mlg_encoder.v mlg_enc_maps.v mlg_enc_conv2.v mlg_enc_weights.v mlg_weight_ecc_enc.v mlg_weight_ecc_dec.v mlg_prng_step.v mlg_tmr_reg.v mlg_tmr_copy.v mlg_ram_1p.v --top mlg_enc_maps_order_fv
+lemmas: read_slang -D FV_LEMMAS_ONLY mlg_enc_maps_order_fv.sv mlg_encoder.v mlg_enc_maps.v mlg_enc_conv2.v mlg_enc_weights.v mlg_secded_enc.v mlg_secded_dec.v mlg_prng_step.v mlg_tmr_reg.v mlg_tmr_copy.v mlg_ram_1p.v --top mlg_enc_maps_order_fv
+prove: read_slang -D FV_ASSUME_LEMMAS mlg_enc_maps_order_fv.sv mlg_encoder.v mlg_enc_maps.v mlg_enc_conv2.v mlg_enc_weights.v mlg_secded_enc.v mlg_secded_dec.v mlg_prng_step.v mlg_tmr_reg.v mlg_tmr_copy.v mlg_ram_1p.v --top mlg_enc_maps_order_fv
+cover: read_slang -D FV_ASSUME_LEMMAS -D FV_LEMMAS_ONLY -D FV_REACH -D FV_REACH_READ mlg_enc_maps_order_fv.sv mlg_encoder.v mlg_enc_maps.v mlg_enc_conv2.v mlg_enc_weights.v mlg_secded_enc.v mlg_secded_dec.v mlg_prng_step.v mlg_tmr_reg.v mlg_tmr_copy.v mlg_ram_1p.v --top mlg_enc_maps_order_fv
 prep -top mlg_enc_maps_order_fv
 delete t:$mem_v2 c:u_encoder.u_maps.u_map_ram.mem c:u_encoder.u_weights.u_weight_ram.mem %u %i
 setundef -undriven -anyseq
@@ -44,8 +44,8 @@ mlg_enc_maps_order_fv.sv
 ../../rtl/mlg_enc_maps.v
 ../../rtl/mlg_enc_conv2.v
 ../../rtl/mlg_enc_weights.v
-../../rtl/mlg_weight_ecc_enc.v
-../../rtl/mlg_weight_ecc_dec.v
+../../rtl/mlg_secded_enc.v
+../../rtl/mlg_secded_dec.v
 ../../rtl/mlg_prng_step.v
 ../../rtl/mlg_tmr_reg.v
 ../../rtl/mlg_tmr_copy.v

@@ -21,7 +21,7 @@ prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-read_slang mlg_enc_weight_writers_fv.sv mlg_enc_weights.v mlg_weight_ecc_enc.v mlg_prng_step.v mlg_tmr_reg.v mlg_tmr_copy.v mlg_ram_1p.v --top mlg_enc_weight_writers_fv
+read_slang mlg_enc_weight_writers_fv.sv mlg_enc_weights.v mlg_secded_enc.v mlg_prng_step.v mlg_tmr_reg.v mlg_tmr_copy.v mlg_ram_1p.v --top mlg_enc_weight_writers_fv
 prep -top mlg_enc_weight_writers_fv
 delete t:$mem_v2 c:u_weights.u_weight_ram.mem %i
 setundef -undriven -anyseq
@@ -30,7 +30,7 @@ setundef -undriven -anyseq
 mlg_enc_weight_writers_fv.sv
 ../../rtl/include/mlg_params.vh
 ../../rtl/mlg_enc_weights.v
-../../rtl/mlg_weight_ecc_enc.v
+../../rtl/mlg_secded_enc.v
 ../../rtl/mlg_prng_step.v
 ../../rtl/mlg_tmr_reg.v
 ../../rtl/mlg_tmr_copy.v

@@ -12,15 +12,15 @@
 // the next WRITE of it or part of a FILL must carry exactly that code word,
 // so no write-back of an older content lands over it. The same holds after
 // a FILL for the code word that the fill wrote.
-module mlg_weight_ecc_dec #(
-    parameter NUM_CHANNELS = 4,
-    parameter BANK_DEPTH   = 4096
+module mlg_secded_dec #(
+    parameter DATA_W  = 64,
+    parameter CHECK_W = 8
 ) (
-    input  logic [151:0] wdec_data,
-    input  logic [  8:0] wdec_syndrome,
-    output logic [151:0] wdec_fixed_data,
-    output logic         wdec_corrected,
-    output logic         wdec_uncorrectable
+    input  logic [ DATA_W-1:0] dec_data,
+    input  logic [CHECK_W-1:0] dec_syndrome,
+    output logic [ DATA_W-1:0] dec_fixed_data,
+    output logic               dec_corrected,
+    output logic               dec_uncorrectable
 );
   // The proof drives the outputs
 endmodule
@@ -91,9 +91,9 @@ module mlg_enc_weight_writers_fv (
       .wt_row_bad      (wt_row_bad)
   );
 
-  assign u_weights.u_rd_dec.wdec_fixed_data    = fv_dec_data;
-  assign u_weights.u_rd_dec.wdec_corrected     = fv_dec_corrected;
-  assign u_weights.u_rd_dec.wdec_uncorrectable = fv_dec_uncorrectable;
+  assign u_weights.u_rd_dec.dec_fixed_data    = fv_dec_data;
+  assign u_weights.u_rd_dec.dec_corrected     = fv_dec_corrected;
+  assign u_weights.u_rd_dec.dec_uncorrectable = fv_dec_uncorrectable;
 
   // SRAM port
   logic              ram_ce;

@@ -351,8 +351,8 @@ module mlg_memory_order_fv #(
   // byte
   logic [7:0] value_check;
   mlg_secded_enc #(
-      .NUM_CHANNELS(NUM_CHANNELS),
-      .BANK_DEPTH  (BANK_DEPTH)
+      .DATA_W (64),
+      .CHECK_W(8)
   ) u_value_check (
       .enc_data (stored),
       .enc_check(value_check)
