@@ -1,0 +1,2 @@
+rtl/mlg_secded_enc.v
+rtl/mlg_secded_dec.v
