@@ -107,6 +107,12 @@ def prepare(row, folder):
     for path in sources + [os.path.join(TEST_DIR, row["test"] + ext) for ext in (".f", ".sv")]:
         os.makedirs(os.path.join(folder, os.path.dirname(path)), exist_ok=True)
         shutil.copy2(path, os.path.join(folder, path))
+    # C++ sources of a testbench need the headers beside them
+    for source in (s for s in sources if s.endswith((".c", ".cc", ".cpp"))):
+        home = os.path.dirname(source)
+        for name in os.listdir(home or "."):
+            if name.endswith((".h", ".hpp")):
+                shutil.copy2(os.path.join(home, name), os.path.join(folder, home, name))
     for entry in (e for e in entries if e.startswith("+incdir+")):
         for include in entry[len("+incdir+"):].split("+"):
             if include and not os.path.exists(os.path.join(folder, include)):
