@@ -71,7 +71,7 @@ Units
      - one, in ``mlg_top``
      - WIR, WBY, boundary register, W_SAFE forcing
 
-RAMs, synchronizers and reset synchronizers sit behind ``mlg_ram_1p``, ``mlg_sync`` and ``mlg_reset_sync``, the only modules that name a macro or a synchronizer. The shared widths, codes and field positions are in ``rtl/include/mlg_params.vh`` and the register map in ``rtl/include/mlg_regs.vh``. Every unit includes them after its parameter list.
+RAMs, synchronizers and reset synchronizers sit behind ``mlg_ram_1p``, ``mlg_sync`` and ``mlg_reset_sync``, the only modules that name a macro or a synchronizer. Every SECDED encoder and decoder is an ``mlg_secded_enc`` or ``mlg_secded_dec`` with its data and check widths as parameters, 64 and 8 in the banks and 152 and 9 in the weight memories. Both build their columns from the code's rule at elaboration, so a new width needs no table. The shared widths, codes and field positions are in ``rtl/include/mlg_params.vh`` and the register map in ``rtl/include/mlg_regs.vh``. Every unit includes them after its parameter list.
 
 The tile stream
 ---------------

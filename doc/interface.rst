@@ -306,7 +306,7 @@ with logical shifts on 64 bits. Seeded with a 32-bit value, the initial state is
 Weight memory
 ~~~~~~~~~~~~~
 
-Each channel keeps its 64 conv2 weight rows in its own memory, each row with 9 check bits of a SECDED code. Data bit i of a row (0 to 151) takes a 9-bit column: bits 0 to 83 take the weight-3 values in increasing numeric order (0x007, 0x00B, 0x00D, 0x00E, 0x013, ...), bits 84 to 151 the first 68 weight-5 values in increasing order (0x01F, 0x02F, 0x037, ...), and check bit j takes 1 << j. The check bits are the XOR of the columns of the set data bits, and a row of zeros has zero check bits. As in the Bloom memory, a zero syndrome is no error, a syndrome equal to one column is a single error in that bit, and any other syndrome is uncorrectable.
+Each channel keeps its 64 conv2 weight rows in its own memory. A row holds 152 data bits and 9 check bits of the SECDED code (see SECDED code).
 
 The rows are written by three writers: host row writes, the fill and the write-back of corrected rows. The fill writes all 64 rows from the channel's WEIGHT_SEED: row g gets weight bits 63:0 from r(3g + 1), bits 127:64 from r(3g + 2), bits 143:128 from bits 15:0 of r(3g + 3), and T2_g = 72. The fill runs after every core reset with the reset seed, so a channel works out of reset with random conv2 weights, and again on a FILL command. A host WRITE command writes one row from the staged WEIGHT_DATA, and a READ command loads one row, corrected, into WEIGHT_DATA. Host commands and the fill run only while the channel is disabled and not busy (see Encoder block), and nothing else writes while they run.
 
@@ -355,7 +355,7 @@ Positions of one band may coincide, in which case the band uses fewer distinct b
 Bloom memory and partitions
 ---------------------------
 
-The memory holds 8 * ``BANK_DEPTH`` words of 64 data bits and 8 check bits. A word address a has bank a[2:0] and row a >> 3. The AXI window sees word a at byte address 8a.
+The memory holds 8 * ``BANK_DEPTH`` words of 64 data bits and 8 check bits of the SECDED code (see SECDED code). A word address a has bank a[2:0] and row a >> 3. The AXI window sees word a at byte address 8a. The all-zero word has zero check bits, so clears write zeros only.
 
 A channel's partition is P = 1024 << PARTITION.SIZE words starting at word B = 1024 * PARTITION.BASE. It must be aligned (B a multiple of P) and end inside the memory, and enabled partitions must not overlap. The lower half of the partition is filter A and the upper half filter B. STATUS.ACTIVE_HALF says which one is active, and the other is the shadow. Band b of a tile always uses bank b, so the word of band b in half h is
 
@@ -365,10 +365,32 @@ A channel's partition is P = 1024 << PARTITION.SIZE words starting at word B = 1
 
 This address lies inside the partition whatever the hash. With fewer than eight bands, banks n to 7 of the partition are not used by that channel.
 
-Check bits
-~~~~~~~~~~
+SECDED code
+-----------
 
-The check bits are a Hsiao SECDED code. Each of the 72 codeword bits has an 8-bit column: data bit i (0 to 55) takes the i-th weight-3 byte value in increasing numeric order (0x07, 0x0B, 0x0D, 0x0E, 0x13, ...), data bits 56 to 63 take the first eight weight-5 values in increasing order (0x1F, 0x2F, 0x37, 0x3B, 0x3D, 0x3E, 0x4F, 0x57), and check bit j takes 1 << j. The check byte is the XOR of the columns of the set data bits. The syndrome is the stored check byte XOR the check byte of the stored data. A zero syndrome means no error, a syndrome equal to one column means a single error in that bit, which is corrected, and any other syndrome means an uncorrectable error. The all-zero word has zero check bits, so clears write zeros only.
+The Bloom memory and the conv2 weight memories use one Hsiao SECDED code at two widths, and the packet ring of the companion compressor will use it at a third. In a code of d data bits and c check bits every codeword bit has a c-bit column. Data bit i takes the i-th c-bit value of weight 3 in increasing numeric order, and when those run out the weight-5 values follow in increasing order. Check bit j takes 1 << j. The rule therefore serves at most C(c, 3) + C(c, 5) data bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Data bits
+     - Check bits
+     - Data columns
+   * - Bloom memory word
+     - 64
+     - 8
+     - bits 0 to 55 of weight 3 (0x07, 0x0B, 0x0D, 0x0E, 0x13, ...), bits 56 to 63 the first eight of weight 5 (0x1F, 0x2F, 0x37, 0x3B, 0x3D, 0x3E, 0x4F, 0x57)
+   * - Conv2 weight row
+     - 152
+     - 9
+     - bits 0 to 83 of weight 3 (0x007, 0x00B, 0x00D, 0x00E, 0x013, ...), bits 84 to 151 the first 68 of weight 5 (0x01F, 0x02F, 0x037, ..., 0x136)
+   * - Compressor packet ring entry (not yet in the design)
+     - 32
+     - 7
+     - bits 0 to 31 the first 32 of the 35 values of weight 3 (0x07, 0x0B, 0x0D, ..., 0x62)
+
+The check bits are the XOR of the columns of the set data bits, so a word of zeros has zero check bits. On a read the check bits of the stored data are computed again, and the syndrome is those XOR the stored check bits. A zero syndrome means no error. A syndrome equal to one column, of a data bit or a check bit, means a single error in that bit, which is corrected. Any other syndrome means an uncorrectable error, and the data is passed on as stored.
 
 Learning and scoring
 --------------------
