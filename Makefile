@@ -9,15 +9,19 @@ BUILDS := default small
 RTL_LIST := rtl/mlg.f
 RTL_FILES := $(filter %.v,$(shell cat $(RTL_LIST)))
 RTL_MODULES := $(basename $(notdir $(RTL_FILES)))
-ASSERT_FILES := $(sort $(wildcard dv/assert/*.sv))
+# The compressor's checkers bind to units that the detector's build lacks.
+CMP_ASSERT_FILES := $(sort $(wildcard dv/assert/mlg_cmp_*.sv)) dv/assert/mlg_ram_2p_chk.sv
+ASSERT_FILES := $(filter-out $(CMP_ASSERT_FILES),$(sort $(wildcard dv/assert/*.sv)))
 
-# SRAM macros behind mlg_ram_1p
+# SRAM macros behind mlg_ram_1p and mlg_ram_2p
 SRAM_MACROS := RM_IHPSG13_1P_512x64_c2_bm_bist \
 	RM_IHPSG13_1P_64x64_c2_bm_bist \
 	RM_IHPSG13_1P_2048x64_c2_bm_bist \
 	RM_IHPSG13_1P_4096x8_c3_bm_bist \
 	RM_IHPSG13_1P_1024x64_c2_bm_bist \
-	RM_IHPSG13_1P_1024x8_c2_bm_bist
+	RM_IHPSG13_1P_1024x8_c2_bm_bist \
+	RM_IHPSG13_2P_512x32_c2_bm_bist \
+	RM_IHPSG13_2P_512x8_c2_bm_bist
 
 # Until the top exists, every module in the source list is checked alone.
 LINT_TOP ?= $(if $(wildcard rtl/mlg_top.v),mlg_top)
