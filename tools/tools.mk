@@ -18,7 +18,8 @@ SYNTH_DEFINE := MLG_SYNTH
 SYNTH_DEFINES := -D $(SYNTH_DEFINE)
 # The macros' Verilog is read as trusted models, so only our own text is judged.
 SYNTH_LINT_MODELS = $(foreach macro,$(SRAM_MACROS),--ours $(SRAM_DIR)/verilog/$(macro).v) \
-	--ours $(SRAM_DIR)/verilog/RM_IHPSG13_1P_core_behavioral_bm_bist.v
+	--ours $(SRAM_DIR)/verilog/RM_IHPSG13_1P_core_behavioral_bm_bist.v \
+	--ours $(SRAM_DIR)/verilog/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v
 # $(call SYNTH_LINT_CMD,top,file list): refuse latches, loops, undriven and multiply driven nets
 SYNTH_LINT_CMD = $(SYNTH) lint --top $(1) --rules chip --no-latches $(SYNTH_DEFINES) \
 	$(SYNTH_LINT_MODELS) -f $(2)
