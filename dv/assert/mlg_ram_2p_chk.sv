@@ -13,11 +13,15 @@ module mlg_ram_2p_chk #(
   default clocking cb @(posedge clk);
   endclocking
 
+  // Enables are known from the first edge, which resets their sources
+  bit chk_started = 1'b0;
+  always @(posedge clk) chk_started <= 1'b1;
+
   // The macros have no conflict handling
   a_no_read_during_write :
   assert property (ram_wr_en && ram_rd_en |-> ram_wr_addr != ram_rd_addr);
   a_known_controls :
-  assert property (!$isunknown({ram_wr_en, ram_rd_en}));
+  assert property (chk_started |-> !$isunknown({ram_wr_en, ram_rd_en}));
   a_known_write_addr :
   assert property (ram_wr_en |-> !$isunknown(ram_wr_addr));
   a_known_read_addr :

@@ -20,3 +20,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/mlg_host.v" -match "*apb_pstrb*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mlg_host.v" -match "*apb_pprot*"
 // The window counts beats from AWLEN, so WLAST carries nothing new.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mlg_host.v" -match "*axi_wlast*"
+// The packet unit counts the ring words it wrote itself, and its checker
+// compares them with the packer's word count.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mlg_cmp_packet.v" -match "*pck_end_words*"

@@ -1,0 +1,240 @@
+// Assertions for the packet unit, its queue and its packetizer
+
+module mlg_cmp_packet_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        pck_word_valid,
+    input logic        pck_end_valid,
+    input logic        pck_end_drop,
+    input logic [ 6:0] pck_end_words,
+    input logic [ 6:0] pkt_code_words,
+    input logic        pkt_wb_en,
+    input logic [31:0] pkt_tdata,
+    input logic        pkt_tuser,
+    input logic        pkt_tlast,
+    input logic        pkt_tvalid,
+    input logic        pkt_tready,
+    input logic        pkt_corrected_event,
+    input logic        pkt_uncorrectable_event,
+    input logic        pkt_poisoned_event,
+    input logic        pkt_packet_sent
+);
+
+  // Inside a packet: its first word accepted, its last not yet
+  logic in_packet;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_packet <= 1'b0;
+    end else if (pkt_tvalid && pkt_tready) begin
+      in_packet <= !pkt_tlast;
+    end
+  end
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // The first edge still sees the random start state, because an
+  // asynchronous reset that is already low at time zero has no edge.
+  bit chk_started = 1'b0;
+  always @(posedge clk) chk_started <= 1'b1;
+
+  // Packet stream
+  a_tvalid_held :
+  assert property (pkt_tvalid && !pkt_tready |=> pkt_tvalid && $stable(
+      pkt_tdata
+  ) && $stable(
+      pkt_tuser
+  ) && $stable(
+      pkt_tlast
+  ));
+  a_one_burst :
+  assert property (in_packet |-> pkt_tvalid);
+  a_first_word_opens :
+  assert property (pkt_tvalid && pkt_tuser |-> !in_packet);
+  a_other_words_inside :
+  assert property (pkt_tvalid && !pkt_tuser |-> in_packet);
+  a_no_valid_in_reset :
+  assert property (@(posedge clk) chk_started && !rst_n |-> !pkt_tvalid);
+
+  // Ring writes
+  a_word_count :
+  assert property (pck_end_valid && !pck_end_drop |-> pck_end_words == pkt_code_words);
+  a_write_back_idle_port :
+  assert property (pkt_wb_en |-> !pck_word_valid);
+
+  // Events
+  a_poison_with_packet :
+  assert property (pkt_poisoned_event |-> pkt_packet_sent);
+  a_known_events :
+  assert property (!$isunknown(
+      {pkt_corrected_event, pkt_uncorrectable_event, pkt_poisoned_event, pkt_packet_sent}
+  ));
+
+endmodule
+
+module mlg_cmp_queue_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       pck_word_valid,
+    input logic       pck_end_valid,
+    input logic       pck_end_drop,
+    input logic       ing_admit,
+    input logic       pkt_take,
+    input logic       pkt_release,
+    input logic       pkt_pending,
+    input logic [9:0] pkt_wr_ptr,
+    input logic [9:0] pkt_start_ptr,
+    input logic [9:0] pkt_free_ptr,
+    input logic [3:0] pkt_open_q,
+    input logic [3:0] pkt_count,
+    input logic [7:0] pkt_entry_valid,
+    input logic [2:0] pkt_send_index,
+    input logic [2:0] pkt_head_index
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Admission keeps the queue and the ring within their sizes
+  a_places :
+  assert property (5'(pkt_count) + 5'(pkt_open_q) <= 5'd8);
+  a_ring_words :
+  assert property ((pkt_wr_ptr - pkt_free_ptr) <= 10'd512);
+  a_tile_words :
+  assert property (pck_word_valid |-> (pkt_wr_ptr - pkt_start_ptr) < 10'd99);
+
+  // Tiles end in admission order, once each
+  a_word_of_open_tile :
+  assert property (pck_word_valid |-> pkt_open_q != 4'd0);
+  a_end_of_open_tile :
+  assert property (pck_end_valid |-> pkt_open_q != 4'd0);
+  a_push_with_place :
+  assert property (pck_end_valid && !pck_end_drop |-> pkt_count < 4'd8);
+
+  // Queue entries
+  a_take_valid_entry :
+  assert property (pkt_take |-> pkt_pending && pkt_entry_valid[pkt_send_index]);
+  a_release_valid_entry :
+  assert property (pkt_release |-> pkt_count != 4'd0 && pkt_entry_valid[pkt_head_index]);
+  a_admit_known :
+  assert property (!$isunknown({ing_admit, pck_word_valid, pck_end_valid}));
+
+endmodule
+
+module mlg_cmp_send_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       pkt_issue,
+    input logic       pkt_issue_code,
+    input logic [6:0] pkt_left,
+    input logic [2:0] pkt_fifo_count,
+    input logic [2:0] pkt_in_flight,
+    input logic       pkt_fifo_push,
+    input logic       pkt_fifo_pop,
+    input logic       pkt_walk_issue,
+    input logic [9:0] pkt_walk_offset,
+    input logic [9:0] pkt_span,
+    input logic       pkt_send_fixed,
+    input logic       pkt_walk_fixed,
+    input logic       pkt_wb_en,
+    input logic       pkt_wb_reached
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Word buffer
+  a_fifo_room :
+  assert property (pkt_fifo_push |-> pkt_fifo_count < 3'd4 || pkt_fifo_pop);
+  a_fifo_count :
+  assert property (pkt_fifo_count <= 3'd4);
+  a_in_flight :
+  assert property (pkt_in_flight <= 3'd4);
+
+  // Read port: slots first, the walk inside the waiting words only
+  a_code_left :
+  assert property (pkt_issue_code |-> pkt_left != 7'd0);
+  a_walk_idle_port :
+  assert property (pkt_walk_issue |-> !pkt_issue_code);
+  a_walk_inside :
+  assert property (pkt_walk_issue |-> pkt_walk_offset < pkt_span);
+  a_write_back_unsent :
+  assert property (pkt_wb_en |-> !pkt_wb_reached);
+
+  // One corrected event per cycle
+  a_one_correction :
+  assert property (!(pkt_send_fixed && pkt_walk_fixed));
+
+endmodule
+
+bind mlg_cmp_packet mlg_cmp_packet_chk u_packet_chk (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .pck_word_valid         (pck_word_valid),
+    .pck_end_valid          (pck_end_valid),
+    .pck_end_drop           (pck_end_drop),
+    .pck_end_words          (pck_end_words),
+    .pkt_code_words         (u_queue.pkt_code_words),
+    .pkt_wb_en              (pkt_wb_en),
+    .pkt_tdata              (pkt_tdata),
+    .pkt_tuser              (pkt_tuser),
+    .pkt_tlast              (pkt_tlast),
+    .pkt_tvalid             (pkt_tvalid),
+    .pkt_tready             (pkt_tready),
+    .pkt_corrected_event    (pkt_corrected_event),
+    .pkt_uncorrectable_event(pkt_uncorrectable_event),
+    .pkt_poisoned_event     (pkt_poisoned_event),
+    .pkt_packet_sent        (pkt_packet_sent)
+);
+
+bind mlg_cmp_queue mlg_cmp_queue_chk u_queue_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .pck_word_valid(pck_word_valid),
+    .pck_end_valid(pck_end_valid),
+    .pck_end_drop(pck_end_drop),
+    .ing_admit(ing_admit),
+    .pkt_take(pkt_take),
+    .pkt_release(pkt_release),
+    .pkt_pending(pkt_pending),
+    .pkt_wr_ptr(pkt_wr_ptr),
+    .pkt_start_ptr(pkt_start_ptr),
+    .pkt_free_ptr(pkt_free_ptr),
+    .pkt_open_q(pkt_open_q),
+    .pkt_count(pkt_count),
+    .pkt_entry_valid({
+      g_entry[7].u_entry.tmr_q[19],
+      g_entry[6].u_entry.tmr_q[19],
+      g_entry[5].u_entry.tmr_q[19],
+      g_entry[4].u_entry.tmr_q[19],
+      g_entry[3].u_entry.tmr_q[19],
+      g_entry[2].u_entry.tmr_q[19],
+      g_entry[1].u_entry.tmr_q[19],
+      g_entry[0].u_entry.tmr_q[19]
+    }),
+    .pkt_send_index(pkt_send_index),
+    .pkt_head_index(pkt_head_index)
+);
+
+bind mlg_cmp_send mlg_cmp_send_chk u_send_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .pkt_issue      (pkt_issue),
+    .pkt_issue_code (pkt_issue_code),
+    .pkt_left       (pkt_left_r),
+    .pkt_fifo_count (pkt_fifo_count_r),
+    .pkt_in_flight  (pkt_in_flight),
+    .pkt_fifo_push  (pkt_fifo_push),
+    .pkt_fifo_pop   (pkt_fifo_pop),
+    .pkt_walk_issue (pkt_walk_issue),
+    .pkt_walk_offset(pkt_walk_offset),
+    .pkt_span       (pkt_span),
+    .pkt_send_fixed (pkt_send_fixed_r),
+    .pkt_walk_fixed (pkt_walk_fixed_r),
+    .pkt_wb_en      (pkt_wb_en),
+    .pkt_wb_reached (pkt_wb_reached)
+);
