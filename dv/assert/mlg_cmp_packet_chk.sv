@@ -36,7 +36,8 @@ module mlg_cmp_packet_chk (
   default disable iff (!rst_n);
 
   // The first edge still sees the random start state, because an
-  // asynchronous reset that is already low at time zero has no edge.
+  // asynchronous reset that is already low at time zero has no edge. The
+  // reset check itself must not be disabled by the reset.
   bit chk_started = 1'b0;
   always @(posedge clk) chk_started <= 1'b1;
 
@@ -56,7 +57,7 @@ module mlg_cmp_packet_chk (
   a_other_words_inside :
   assert property (pkt_tvalid && !pkt_tuser |-> in_packet);
   a_no_valid_in_reset :
-  assert property (@(posedge clk) chk_started && !rst_n |-> !pkt_tvalid);
+  assert property (@(posedge clk) disable iff (1'b0) chk_started && !rst_n |-> !pkt_tvalid);
 
   // Ring writes
   a_word_count :

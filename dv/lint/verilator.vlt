@@ -23,3 +23,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/mlg_host.v" -match "*axi_wlast*"
 // The packet unit counts the ring words it wrote itself, and its checker
 // compares them with the packer's word count.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mlg_cmp_packet.v" -match "*pck_end_words*"
+// The compressor's APB strobes and protection are ignored, as specified.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mlg_cmp_host.v" -match "*apb_pstrb*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mlg_cmp_host.v" -match "*apb_pprot*"
+// No compressor register is wider than 24 bits.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mlg_cmp_host.v" -match "*apb_pwdata*"
