@@ -2,4 +2,5 @@
 
 // Fault injection from the C++ harness
 public_flat_rw -module "mlg_ram_1p" -var "mem"
+public_flat_rw -module "mlg_ram_2p" -var "mem"
 public_flat_rw -module "mlg_tmr_copy" -var "copy_q_r"
