@@ -311,7 +311,8 @@ module mlg_cmp_host #(
       .cnt_q  (hst_cnt_q)
   );
 
-  // Causes, set in the cycle after their event; a new event wins over a clear
+  // Causes, set in the cycle after their event. A new event wins over a clear
+  // in the same cycle.
   wire [CMP_ERR_CAUSES-1:0] hst_err_set;
   wire [CMP_EVT_CAUSES-1:0] hst_evt_set;
   reg  [CMP_ERR_CAUSES-1:0] hst_err_status_r;
