@@ -36,11 +36,11 @@ module mlg_cmp_ingest_chk (
   else $error("cmp ingest: til_tready high in reset");
 
   a_ready_disabled :
-  assert property (@(posedge clk) rst_n && $past(rst_n) && !cfg_enable |-> til_tready)
+  assert property (@(posedge clk) rst_n && !cfg_enable |-> til_tready)
   else $error("cmp ingest: til_tready low while disabled");
 
   a_stall_descriptor_only :
-  assert property (@(posedge clk) rst_n && $past(rst_n) && !til_tready |-> til_tuser)
+  assert property (@(posedge clk) rst_n && !til_tready |-> til_tuser)
   else $error("cmp ingest: a pixel beat stalled");
 
   // Input state

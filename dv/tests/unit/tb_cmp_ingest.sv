@@ -156,7 +156,6 @@ module tb;
 
   // Model state
   mstate_t m_state = M_WAIT;
-  bit m_run = 1'b0;
   int m_beat = 0;
   logic [31:0] m_desc = '0;
   int m_pix[TILE_PIXELS];
@@ -399,7 +398,6 @@ module tb;
   endtask
 
   function automatic bit expected_ready();
-    if (!m_run) return 1'b0;
     if (!cfg_enable || !til_tuser) return 1'b1;
     return pkt_room && !m_admit_hist[0] && !m_admit_hist[1];
   endfunction
@@ -415,7 +413,6 @@ module tb;
     end
     if (!rst_n) begin
       m_state = M_WAIT;
-      m_run = 1'b0;
       m_admit_hist = '{default: 1'b0};
       foreach (exp_hist[k]) exp_hist[k] = '{default: '0};
     end else begin
@@ -449,7 +446,6 @@ module tb;
       exp_hist[0] = e;
       m_admit_hist[1] = m_admit_hist[0];
       m_admit_hist[0] = e.admit;
-      m_run = 1'b1;
       if (e.admit) total_admit++;
       if (e.accepted) total_good++;
       if (e.beat_valid) total_beats++;
