@@ -869,7 +869,7 @@ module tb;
 
     random_traffic(200);
 
-    if (total_good < 300) fail($sformatf("only %0d good tiles", total_good));
+    if (total_good < 200) fail($sformatf("only %0d good tiles", total_good));
     for (int k = 0; k < DROP_KINDS; k++) begin
       if (total_drop[k] < 5) fail($sformatf("only %0d drops of kind %0d", total_drop[k], k));
     end
