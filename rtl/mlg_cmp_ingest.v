@@ -86,32 +86,25 @@ module mlg_cmp_ingest (
     end
   endfunction
 
-  reg  [         STATE_W-1:0] ing_state_r;
-  reg  [         STATE_W-1:0] ing_state_next;
-  reg  [CMP_BEAT_INDEX_W-1:0] ing_beat_r;
-  reg  [      CMP_DESC_W-1:0] ing_desc_r;
-  reg  [       CMP_CRC_W-1:0] ing_crc_r;
-  reg                         ing_admit_r;
-  reg                         ing_admit_d_r;
+  reg [         STATE_W-1:0] ing_state_r;
+  reg [         STATE_W-1:0] ing_state_next;
+  reg [CMP_BEAT_INDEX_W-1:0] ing_beat_r;
+  reg [      CMP_DESC_W-1:0] ing_desc_r;
+  reg [       CMP_CRC_W-1:0] ing_crc_r;
+  reg                        ing_admit_r;
 
   // Output registers
-  reg                         ing_beat_valid_r;
-  reg  [          PAIR_W-1:0] ing_beat_pixels_r;
-  reg  [CMP_BEAT_INDEX_W-1:0] ing_beat_index_r;
-  reg                         ing_end_valid_r;
-  reg                         ing_end_drop_r;
-  reg                         ing_tile_accepted_r;
-  reg  [  CMP_DROP_KINDS-1:0] ing_drop_event_r;
-
-  // Admission guard
-  // The packet unit learns of an admission from ing_admit and shows it in
-  // pkt_room from the second edge after, so we hold descriptors for those
-  // two cycles rather than admit a tile against stale room.
-  wire                        ing_room_ok = pkt_room & ~ing_admit_r & ~ing_admit_d_r;
+  reg                        ing_beat_valid_r;
+  reg [          PAIR_W-1:0] ing_beat_pixels_r;
+  reg [CMP_BEAT_INDEX_W-1:0] ing_beat_index_r;
+  reg                        ing_end_valid_r;
+  reg                        ing_end_drop_r;
+  reg                        ing_tile_accepted_r;
+  reg [  CMP_DROP_KINDS-1:0] ing_drop_event_r;
 
   // Ready follows the core reset itself, so it rises at the edge at which the
   // core leaves reset, one cycle ahead of the detector's pixel input.
-  assign til_tready = rst_n & (~cfg_enable | ~til_tuser | ing_room_ok);
+  assign til_tready = rst_n & (~cfg_enable | ~til_tuser | pkt_room);
 
   wire ing_accept = til_tvalid & til_tready;
   wire ing_live = ing_accept & cfg_enable;
@@ -165,17 +158,15 @@ module mlg_cmp_ingest (
     end
   end
 
-  // Input state, beat position and admission guard
+  // Input state and beat position
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ing_state_r   <= ST_WAIT;
-      ing_beat_r    <= {CMP_BEAT_INDEX_W{1'b0}};
-      ing_admit_r   <= 1'b0;
-      ing_admit_d_r <= 1'b0;
+      ing_state_r <= ST_WAIT;
+      ing_beat_r  <= {CMP_BEAT_INDEX_W{1'b0}};
+      ing_admit_r <= 1'b0;
     end else begin
-      ing_state_r   <= ing_state_next;
-      ing_admit_r   <= ing_admit_now;
-      ing_admit_d_r <= ing_admit_r;
+      ing_state_r <= ing_state_next;
+      ing_admit_r <= ing_admit_now;
       if (ing_admit_now) begin
         ing_beat_r <= {CMP_BEAT_INDEX_W{1'b0}};
       end else if (ing_take) begin

@@ -60,11 +60,6 @@ module mlg_cmp_ingest_chk (
   assert property (@(posedge clk) disable iff (!rst_n) ing_state_r == ST_TILE |-> ing_busy)
   else $error("cmp ingest: a tile is open but ingest is not busy");
 
-  // Room is taken by one admission at a time
-  a_admit_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) ing_admit |=> !ing_admit [* 2])
-  else $error("cmp ingest: admissions closer than three cycles");
-
   // Beats of a tile run in order from 0, and a good end comes with beat 127
   logic [7:0] chk_next_index;
   logic       chk_open;

@@ -159,7 +159,6 @@ module tb;
   int m_beat = 0;
   logic [31:0] m_desc = '0;
   int m_pix[TILE_PIXELS];
-  bit m_admit_hist[2];
   exp_t exp_hist[PRD_LATENCY+1];
 
   // Tallies
@@ -167,7 +166,6 @@ module tb;
   int total_good = 0;
   int total_admit = 0;
   int total_stall = 0;
-  int total_guard_stall = 0;
   int total_beats = 0;
   int med_cases[4];
   int map_cases[3];
@@ -399,7 +397,7 @@ module tb;
 
   function automatic bit expected_ready();
     if (!cfg_enable || !til_tuser) return 1'b1;
-    return pkt_room && !m_admit_hist[0] && !m_admit_hist[1];
+    return pkt_room;
   endfunction
 
   // Monitor and model
@@ -413,7 +411,6 @@ module tb;
     end
     if (!rst_n) begin
       m_state = M_WAIT;
-      m_admit_hist = '{default: 1'b0};
       foreach (exp_hist[k]) exp_hist[k] = '{default: '0};
     end else begin
       if (til_tready !== expected_ready()) begin
@@ -428,7 +425,6 @@ module tb;
       end
       if (til_tvalid && !til_tready) begin
         total_stall++;
-        if (pkt_room) total_guard_stall++;
       end
       check_ingest(exp_hist[0]);
       check_predict(exp_hist[PRD_LATENCY]);
@@ -444,8 +440,6 @@ module tb;
       e = model_edge(accepted, til_tdata, til_tuser, til_tlast);
       for (int k = PRD_LATENCY; k > 0; k--) exp_hist[k] = exp_hist[k-1];
       exp_hist[0] = e;
-      m_admit_hist[1] = m_admit_hist[0];
-      m_admit_hist[0] = e.admit;
       if (e.admit) total_admit++;
       if (e.accepted) total_good++;
       if (e.beat_valid) total_beats++;
@@ -873,7 +867,6 @@ module tb;
     for (int k = 0; k < DROP_KINDS; k++) begin
       if (total_drop[k] < 5) fail($sformatf("only %0d drops of kind %0d", total_drop[k], k));
     end
-    if (total_guard_stall == 0) fail("no descriptor waited behind an admission");
     foreach (med_cases[k]) if (med_cases[k] < 100) fail($sformatf("prediction case %0d rare", k));
     foreach (map_cases[k]) if (map_cases[k] < 100) fail($sformatf("mapping case %0d rare", k));
     $display("tb_cmp_ingest: %0d good tiles, %0d beats, drops by kind %p, %0d stalled cycles",
