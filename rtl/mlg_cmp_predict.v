@@ -85,25 +85,32 @@ module mlg_cmp_predict (
   endfunction
 
   // Bounded mapping of x against its prediction p
-  // With theta = min(p, 4095 - p), theta + |x - p| never passes 4095.
+  // With theta = min(p, 4095 - p), p + theta and p - theta are p shifted by
+  // one bit, so every test below is a plain compare and all of them run side
+  // by side. Beyond the bounds the mapped value is x itself (p below 2048) or
+  // 4095 - x (p from 2048), and within them twice the error fits in 12 bits.
   function [CMP_DELTA_W-1:0] map_error;
     input [CMP_PIX_W-1:0] x;
     input [CMP_PIX_W-1:0] p;
-    reg [CMP_PIX_W-1:0] theta;
-    reg below;
-    reg [CMP_PIX_W-1:0] magnitude;
-    reg [CMP_DELTA_W-1:0] twice;
+    reg upper_half;
+    reg [CMP_PIX_W-1:0] high_bound;
+    reg [CMP_PIX_W-1:0] low_bound;
+    reg [CMP_PIX_W-2:0] rise;
+    reg [CMP_PIX_W-2:0] fall_less_one;
     begin
-      theta = p[CMP_PIX_W-1] ? ~p : p;
-      below = (x < p);
-      magnitude = below ? p - x : x - p;
-      twice = {magnitude[CMP_PIX_W-2:0], 1'b0};
-      if (magnitude > theta) begin
-        map_error = theta + magnitude;
-      end else if (below) begin
-        map_error = twice - 1'b1;
+      upper_half = p[CMP_PIX_W-1];
+      high_bound = upper_half ? CMP_PIX_MAX : {p[CMP_PIX_W-2:0], 1'b0};
+      low_bound = upper_half ? {p[CMP_PIX_W-2:0], 1'b1} : {CMP_PIX_W{1'b0}};
+      rise = x[CMP_PIX_W-2:0] - p[CMP_PIX_W-2:0];
+      fall_less_one = p[CMP_PIX_W-2:0] + ~x[CMP_PIX_W-2:0];
+      if (x > high_bound) begin
+        map_error = x;
+      end else if (x < low_bound) begin
+        map_error = ~x;
+      end else if (x >= p) begin
+        map_error = {rise, 1'b0};
       end else begin
-        map_error = twice;
+        map_error = {fall_less_one, 1'b1};
       end
     end
   endfunction
