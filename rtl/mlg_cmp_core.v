@@ -38,7 +38,7 @@ module mlg_cmp_core (
   localparam APB_STRB_W = 4;
   localparam APB_PROT_W = 3;
   localparam PAIR_W = CMP_PIX_PER_BEAT * CMP_PIX_W;
-  localparam COD_TMR_W = 1;
+  localparam COD_TMR_W = 2;
   localparam PKT_TMR_W = 16;
 
   input wire clk;
@@ -271,7 +271,9 @@ module mlg_cmp_core (
   // The predictor's two stages count with the ingest for STATUS.IDLE.
   wire core_front_busy = ing_busy | prd_busy;
 
-  mlg_cmp_host u_host (
+  mlg_cmp_host #(
+      .COD_FIX_W(COD_TMR_W)
+  ) u_host (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .apb_paddr              (apb_paddr),
