@@ -5,7 +5,7 @@ SHELL := /bin/bash
 include tools/tools.mk
 
 BUILD_DIR := build
-BUILDS := default small
+BUILDS := default small cmp
 RTL_LIST := rtl/mlg.f
 RTL_FILES := $(filter %.v,$(shell cat $(RTL_LIST)))
 RTL_MODULES := $(basename $(notdir $(RTL_FILES)))
@@ -25,6 +25,14 @@ SRAM_MACROS := RM_IHPSG13_1P_512x64_c2_bm_bist \
 
 # Until the top exists, every module in the source list is checked alone.
 LINT_TOP ?= $(if $(wildcard rtl/mlg_top.v),mlg_top)
+
+# Top and bound checkers of each build in rtl/build_NAME.f
+BUILD_TOP_default = $(LINT_TOP)
+BUILD_TOP_small = $(LINT_TOP)
+BUILD_TOP_cmp = mlg_cmp_top
+BUILD_ASSERTS_default = $(ASSERT_FILES)
+BUILD_ASSERTS_small = $(ASSERT_FILES)
+BUILD_ASSERTS_cmp = $(CMP_ASSERT_FILES)
 
 VERILATOR ?= verilator
 VERILATOR_LINT := $(VERILATOR) --lint-only -Wall dv/lint/verilator.vlt
@@ -69,9 +77,9 @@ lint: $(LINT_JOBS)
 	@echo "lint passed: $(LINT_JOBS:lint-%=%)"
 
 lint-build-%: FORCE
-	@echo "lint $* build, top $(LINT_TOP)"
-	@$(VERILATOR_LINT) -f rtl/build_$*.f --top-module $(LINT_TOP) 2>&1 | grep -v '^- ' ; exit $${PIPESTATUS[0]}
-	@$(SLANG_LINT) -f rtl/build_$*.f $(ASSERT_FILES) --top $(LINT_TOP)
+	@echo "lint $* build, top $(BUILD_TOP_$*)"
+	@$(VERILATOR_LINT) -f rtl/build_$*.f --top-module $(BUILD_TOP_$*) 2>&1 | grep -v '^- ' ; exit $${PIPESTATUS[0]}
+	@$(SLANG_LINT) -f rtl/build_$*.f $(BUILD_ASSERTS_$*) --top $(BUILD_TOP_$*)
 
 lint-module-%: FORCE
 	@echo "lint $*"
@@ -84,8 +92,8 @@ elab: $(ELAB_JOBS)
 	@echo "elab passed: $(ELAB_JOBS:elab-%=%)"
 
 elab-build-%: FORCE
-	@echo "elab $* build, top $(LINT_TOP)"
-	@$(call SYNTH_LINT_CMD,$(LINT_TOP),rtl/build_$*.f)
+	@echo "elab $* build, top $(BUILD_TOP_$*)"
+	@$(call SYNTH_LINT_CMD,$(BUILD_TOP_$*),rtl/build_$*.f)
 
 elab-module-%: FORCE
 	@echo "elab $*"
@@ -94,10 +102,11 @@ elab-module-%: FORCE
 # Synthesis
 #
 # make synth [SYNTH_TOP=module] [SYNTH_BUILD=small] [SYNTH_PARAMS="NAME=VALUE .."]
-# maps one top at the slow corner (1.08 V, 125 C) with the constraints in
-# syn/ and fails on negative setup slack. A unit can be the top, with its
-# ports as the timing boundary, and one that is not yet in the source list
-# is found in rtl/ with its submodules.
+# [SYNTH_SDC=file] maps one top at the slow corner (1.08 V, 125 C) with the
+# constraints in syn/ and fails on negative setup slack. A unit can be the
+# top, with its ports as the timing boundary, and one that is not yet in the
+# source list is found in rtl/ with its submodules. The compressor maps with
+# SYNTH_TOP=mlg_cmp_top SYNTH_BUILD=cmp SYNTH_SDC=syn/mlg_cmp_top.sdc.
 
 SYNTH_DIR := $(BUILD_DIR)/synth
 SYNTH_TOP ?= mlg_top

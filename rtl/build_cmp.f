@@ -1,0 +1,2 @@
++incdir+rtl/include
+-f rtl/mlg_cmp.f
