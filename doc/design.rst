@@ -286,3 +286,79 @@ The core clock is 96 MHz (10.42 ns). The paths that set it are the macro read (a
      - 2
    * - Total (limit 64)
      - 45
+
+Lossless tile compressor
+------------------------
+
+The compressor is a separate block with its own top, ``mlg_cmp_top``, and shares with the detector only common units: the SECDED encoder and decoder, ``mlg_tmr_reg``, the saturating counters, the reset synchronizer and the wrapper's WIR, cell and W_SAFE units. Its RAM is the packet ring behind ``mlg_ram_2p``, the two-port counterpart of ``mlg_ram_1p``.
+
+.. code-block:: text
+
+   til -> ingest -> predict -> coder ------------> packer -> packet ring -> packetizer -> pkt
+          checks    MED,      costs, select (TMR),  bit       512 x 39     header, ECC,
+          raw CRC   mapping   block store, form     accum.    SECDED       error control
+            |                                                  ^    queue (TMR) ^
+            +------ admission: room for 99 words and an entry -+----------------+
+   APB -> host (TMR registers, counters, causes, hold-off) -> irq_error, irq_event
+
+   mlg_cmp_top = mlg_cmp_core inside its P1500 wrapper (162 cells)
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Module
+     - Job
+   * - Ingest
+     - ``mlg_cmp_ingest``
+     - Input states, descriptor and beat checks, drops by kind, raw-pixel CRC (32 bits per cycle), ``til_tready``
+   * - Predictor
+     - ``mlg_cmp_predict``
+     - MED prediction and the bounded mapping for both pixels of a beat in two stages, with the previous tile row in an 8-beat shift register
+   * - Coder
+     - ``mlg_cmp_coder`` with ``mlg_cmp_cost``, ``mlg_cmp_gamma``, ``mlg_cmp_select``, ``mlg_cmp_store`` and ``mlg_cmp_form``
+     - Option costs as the δ arrive, the choice in TMR, the double-buffered block store with parity, zero-block runs and code forming in pieces of up to 64 bits
+   * - Packer
+     - ``mlg_cmp_packer``
+     - Bit accumulator, one 32-bit word per cycle, padding, the cut at 99 words
+   * - Packet unit
+     - ``mlg_cmp_packet`` with ``mlg_cmp_queue`` and ``mlg_cmp_send``
+     - Ring with SECDED, admission room, packet queue in TMR, packetizer with header, correction and error control, the walk of waiting words
+   * - Host
+     - ``mlg_cmp_host``
+     - APB4, TMR configuration, 32-bit counters, causes, interrupts and the hold-off count
+   * - Wrapper
+     - ``mlg_cmp_wrapper``
+     - WIR, WBY and 162 boundary cells, W_SAFE forcing with the APB hold
+
+Items and end markers
+~~~~~~~~~~~~~~~~~~~~~
+
+Ingest, predictor, coder and packer pass one stream per stage. In each cycle a stage can hand on an item (a beat, a code piece or a code word) and an end marker, which closes a tile as good or dropped and carries its descriptor and raw-pixel CRC. When both come in one cycle, the end belongs to the same tile and follows the item. Every admitted tile gets exactly one end marker at every stage, also a tile dropped before its first pixel, so the packet unit can count open tiles without knowing where a drop happened. Nothing in front of the coder's block store has a ready signal. The coder waits for the packer inside a block period but never longer, which its checker asserts, and the packet unit takes every word, because admission reserved room for it.
+
+Ingest decides everything at the edge that accepts a beat, against its state and the registers before that edge, and its outputs leave from registers one cycle later. The CRC takes every pixel beat unconditionally, because a beat that fails a check drops the tile anyway and the next descriptor restarts the CRC. ``til_tready`` is the only combinational path from an input: it is ``~til_tuser | pkt_room`` while enabled, with ``pkt_room`` from a flip-flop.
+
+Coder
+~~~~~
+
+A block arrives in 8 cycles, two δ per cycle. ``mlg_cmp_cost`` accumulates, per block, the sum for the fundamental sequence, the sums of δ >> k for k = 1 to 10, the second-extension sum of γ + 1 over the pairs (from the small γ table in ``mlg_cmp_gamma``, with a flag for a pair sum of 32 or more) and an all-zero flag. Every cost is complete one cycle after the block's last beat, and ``mlg_cmp_select`` compares them in one cycle, in table order so that the lower ID wins a tie, and holds the choice in a TMR register.
+
+The δ are written into ``mlg_cmp_store``, two halves of 16 values with one even parity bit each, which alternate per block. The former (``mlg_cmp_form``) copies a nonzero block's half in one cycle when it takes the block, checks parity on that read and works from its own copy. We added the copy because a block of 196 to 217 bits takes about seven cycles to leave through a 32-bit packer, so the half would otherwise be overwritten before the block is coded. A block that fails parity is coded with no compression from the values read, so its code can never exceed its budget. The option of the block being formed is TMR-held as well. An all-zero block only increments the run count, and the run's code goes out in front of the next nonzero block, or at the tile end.
+
+The former emits the block as pieces of up to 64 bits: the run code and ID with the first values, then the fundamental sequences, then the remainders. It needs at most seven cycles and two packer waits per block. From the edge that accepts a tile's last beat to the packer's end marker takes at most 14 cycles.
+
+Packer and packet unit
+~~~~~~~~~~~~~~~~~~~~~~
+
+The packer appends pieces to a bit accumulator and writes a word as soon as 32 bits are there, also in the cycle the piece arrives. At a good end it flushes the last word with zero padding. It counts the words of a tile and cuts it after 99, which it reports in the end marker as poison with a code length of 3,168 bits. A drop end discards the accumulator.
+
+The packet unit writes each word at the ring's write pointer with its 7 check bits. At a good end it pushes a queue entry with the tile's start address, word count, channel and valid flag in TMR, and the descriptor, code length, raw CRC and poison flag under one parity bit. At a drop end it moves the write pointer back to the tile's first word. The room flag counts open tiles (each holding 99 words and an entry) and the words and entries of waiting packets, and it is two flip-flops, so that a descriptor admitted in the cycle before cannot be counted twice.
+
+The packetizer takes the oldest entry, reads its words through the ring's read port (registered at the macro, decoded in the next stage), and sends the four header words, the code words and the error control word from a short prefetch buffer, so the packet leaves in one burst under backpressure. The error control CRC runs 32 bits per cycle on the words as they leave, and is inverted at the end when the packet is poisoned. The APID and sequence count are taken at the edge that presents the first word. In cycles in which the packetizer does not read, the read port walks the waiting words, and a corrected word is written back through the write port in a cycle in which the packer does not write, unless the packetizer has already reached that word. A read and a write of one address never meet in one cycle, which the RAM's checker asserts.
+
+The ring's two macros are a 512x32 and a 512x8 two-port part, with the packer side on port A and the packetizer on port B. Their read data is registered with no logic in front of the flip-flops, as in the detector.
+
+Host
+~~~~
+
+``mlg_cmp_host`` registers every response at the setup edge, so PRDATA, PREADY and PSLVERR come from flip-flops and no path runs from a unit into an APB output. Counters are ``mlg_sat_counters`` of 32 bits, and the TMR fixes of all units are summed per cycle by a population count. The hold-off count runs on the core's view of ``pkt_tvalid`` and ``pkt_tready`` and stops while the wrapper's force signal is high.
