@@ -361,4 +361,4 @@ The ring's two macros are a 512x32 and a 512x8 two-port part, with the packer si
 Host
 ~~~~
 
-``mlg_cmp_host`` registers every response at the setup edge, so PRDATA, PREADY and PSLVERR come from flip-flops and no path runs from a unit into an APB output. Counters are ``mlg_sat_counters`` of 32 bits, and the TMR fixes of all units are summed per cycle by a population count. The hold-off count runs on the core's view of ``pkt_tvalid`` and ``pkt_tready`` and stops while the wrapper's force signal is high.
+``mlg_cmp_host`` registers every response at the setup edge, so PRDATA and PREADY come from flip-flops, PSLVERR is tied low, and no path runs from a unit into an APB output. Counters are ``mlg_sat_counters`` of 32 bits, and the TMR fixes of all units are summed per cycle by a population count. The hold-off count runs on the core's view of ``pkt_tvalid`` and ``pkt_tready`` and stops while the wrapper's force signal is high.

@@ -1553,7 +1553,7 @@ In cycles in which the packetizer does not read the ring, for example while ``pk
 Compressor registers
 --------------------
 
-The APB4 port reaches 32-bit registers at word-aligned byte offsets in a 4 KB space. Unused offsets and unaligned addresses read as zero and ignore writes. PSTRB and PPROT are ignored, and PSLVERR is always low, because no write is refused. Every access takes exactly two cycles, with PREADY high in the first access-phase cycle. PREADY, PRDATA and PSLVERR come from flip-flops. A read returns the register as it was in the setup-phase cycle, and a write takes effect at the edge that ends the access phase. Reset and W_SAFE act on the APB port as in the detector (see Clocks and resets, W_SAFE and Wrapper reset), so the first access after ``rst_n`` rises completes at edge 4 at the earliest.
+The APB4 port reaches 32-bit registers at word-aligned byte offsets in a 4 KB space. Unused offsets and unaligned addresses read as zero and ignore writes. PSTRB and PPROT are ignored, and PSLVERR is always low, because no write is refused. Every access takes exactly two cycles, with PREADY high in the first access-phase cycle. PREADY and PRDATA come from flip-flops, and PSLVERR is tied low. A read returns the register as it was in the setup-phase cycle, and a write takes effect at the edge that ends the access phase. Reset and W_SAFE act on the APB port as in the detector (see Clocks and resets, W_SAFE and Wrapper reset), so the first access after ``rst_n`` rises completes at edge 4 at the earliest.
 
 Access types: RW read and write, RO read only, W1C write one to clear, RC counter (32-bit, saturating at 0xFFFFFFFF, cleared only by core reset, writes ignored). TMR fields are held in three copies with a majority vote and refresh, and a vote that corrects a copy increments TMR_FIXES and sets the TMR cause. Fields not listed read as zero.
 
