@@ -5,22 +5,34 @@ SHELL := /bin/bash
 include tools/tools.mk
 
 BUILD_DIR := build
-BUILDS := default small
+BUILDS := default small cmp
 RTL_LIST := rtl/mlg.f
 RTL_FILES := $(filter %.v,$(shell cat $(RTL_LIST)))
 RTL_MODULES := $(basename $(notdir $(RTL_FILES)))
-ASSERT_FILES := $(sort $(wildcard dv/assert/*.sv))
+# The compressor's checkers bind to units that the detector's build lacks.
+CMP_ASSERT_FILES := $(sort $(wildcard dv/assert/mlg_cmp_*.sv)) dv/assert/mlg_ram_2p_chk.sv
+ASSERT_FILES := $(filter-out $(CMP_ASSERT_FILES),$(sort $(wildcard dv/assert/*.sv)))
 
-# SRAM macros behind mlg_ram_1p
+# SRAM macros behind mlg_ram_1p and mlg_ram_2p
 SRAM_MACROS := RM_IHPSG13_1P_512x64_c2_bm_bist \
 	RM_IHPSG13_1P_64x64_c2_bm_bist \
 	RM_IHPSG13_1P_2048x64_c2_bm_bist \
 	RM_IHPSG13_1P_4096x8_c3_bm_bist \
 	RM_IHPSG13_1P_1024x64_c2_bm_bist \
-	RM_IHPSG13_1P_1024x8_c2_bm_bist
+	RM_IHPSG13_1P_1024x8_c2_bm_bist \
+	RM_IHPSG13_2P_512x32_c2_bm_bist \
+	RM_IHPSG13_2P_512x8_c2_bm_bist
 
 # Until the top exists, every module in the source list is checked alone.
 LINT_TOP ?= $(if $(wildcard rtl/mlg_top.v),mlg_top)
+
+# Top and bound checkers of each build in rtl/build_NAME.f
+BUILD_TOP_default = $(LINT_TOP)
+BUILD_TOP_small = $(LINT_TOP)
+BUILD_TOP_cmp = mlg_cmp_top
+BUILD_ASSERTS_default = $(ASSERT_FILES)
+BUILD_ASSERTS_small = $(ASSERT_FILES)
+BUILD_ASSERTS_cmp = $(CMP_ASSERT_FILES)
 
 VERILATOR ?= verilator
 VERILATOR_LINT := $(VERILATOR) --lint-only -Wall dv/lint/verilator.vlt
@@ -65,14 +77,25 @@ lint: $(LINT_JOBS)
 	@echo "lint passed: $(LINT_JOBS:lint-%=%)"
 
 lint-build-%: FORCE
-	@echo "lint $* build, top $(LINT_TOP)"
-	@$(VERILATOR_LINT) -f rtl/build_$*.f --top-module $(LINT_TOP) 2>&1 | grep -v '^- ' ; exit $${PIPESTATUS[0]}
-	@$(SLANG_LINT) -f rtl/build_$*.f $(ASSERT_FILES) --top $(LINT_TOP)
+	@echo "lint $* build, top $(BUILD_TOP_$*)"
+	@$(VERILATOR_LINT) -f rtl/build_$*.f --top-module $(BUILD_TOP_$*) 2>&1 | grep -v '^- ' ; exit $${PIPESTATUS[0]}
+	@$(SLANG_LINT) -f rtl/build_$*.f $(BUILD_ASSERTS_$*) --top $(BUILD_TOP_$*)
 
 lint-module-%: FORCE
 	@echo "lint $*"
 	@$(VERILATOR_LINT) -f $(RTL_LIST) --top-module $* 2>&1 | grep -v '^- ' ; exit $${PIPESTATUS[0]}
 	@$(SLANG_LINT) -f $(RTL_LIST) --top $*
+
+# The SECDED code at a width that no build holds yet, through a top of its own
+SECDED_LINT_TOP := mlg_secded_lint
+SECDED_LINT_LIST := dv/lint/$(SECDED_LINT_TOP).f
+LINT_JOBS += lint-secded
+ELAB_JOBS += elab-secded
+
+lint-secded: FORCE
+	@echo "lint $(SECDED_LINT_TOP)"
+	@$(VERILATOR_LINT) -f $(SECDED_LINT_LIST) --top-module $(SECDED_LINT_TOP) 2>&1 | grep -v '^- ' ; exit $${PIPESTATUS[0]}
+	@$(SLANG_LINT) -f $(SECDED_LINT_LIST) --top $(SECDED_LINT_TOP)
 
 # Synthesis lint
 
@@ -80,20 +103,25 @@ elab: $(ELAB_JOBS)
 	@echo "elab passed: $(ELAB_JOBS:elab-%=%)"
 
 elab-build-%: FORCE
-	@echo "elab $* build, top $(LINT_TOP)"
-	@$(call SYNTH_LINT_CMD,$(LINT_TOP),rtl/build_$*.f)
+	@echo "elab $* build, top $(BUILD_TOP_$*)"
+	@$(call SYNTH_LINT_CMD,$(BUILD_TOP_$*),rtl/build_$*.f)
 
 elab-module-%: FORCE
 	@echo "elab $*"
 	@$(call SYNTH_LINT_CMD,$*,$(RTL_LIST))
 
+elab-secded: FORCE
+	@echo "elab $(SECDED_LINT_TOP)"
+	@$(call SYNTH_LINT_CMD,$(SECDED_LINT_TOP),$(SECDED_LINT_LIST))
+
 # Synthesis
 #
 # make synth [SYNTH_TOP=module] [SYNTH_BUILD=small] [SYNTH_PARAMS="NAME=VALUE .."]
-# maps one top at the slow corner (1.08 V, 125 C) with the constraints in
-# syn/ and fails on negative setup slack. A unit can be the top, with its
-# ports as the timing boundary, and one that is not yet in the source list
-# is found in rtl/ with its submodules.
+# [SYNTH_SDC=file] maps one top at the slow corner (1.08 V, 125 C) with the
+# constraints in syn/ and fails on negative setup slack. A unit can be the
+# top, with its ports as the timing boundary, and one that is not yet in the
+# source list is found in rtl/ with its submodules. The compressor maps with
+# SYNTH_TOP=mlg_cmp_top SYNTH_BUILD=cmp SYNTH_SDC=syn/mlg_cmp_top.sdc.
 
 SYNTH_DIR := $(BUILD_DIR)/synth
 SYNTH_TOP ?= mlg_top

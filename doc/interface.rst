@@ -306,7 +306,7 @@ with logical shifts on 64 bits. Seeded with a 32-bit value, the initial state is
 Weight memory
 ~~~~~~~~~~~~~
 
-Each channel keeps its 64 conv2 weight rows in its own memory, each row with 9 check bits of a SECDED code. Data bit i of a row (0 to 151) takes a 9-bit column: bits 0 to 83 take the weight-3 values in increasing numeric order (0x007, 0x00B, 0x00D, 0x00E, 0x013, ...), bits 84 to 151 the first 68 weight-5 values in increasing order (0x01F, 0x02F, 0x037, ...), and check bit j takes 1 << j. The check bits are the XOR of the columns of the set data bits, and a row of zeros has zero check bits. As in the Bloom memory, a zero syndrome is no error, a syndrome equal to one column is a single error in that bit, and any other syndrome is uncorrectable.
+Each channel keeps its 64 conv2 weight rows in its own memory. A row holds 152 data bits and 9 check bits of the SECDED code (see SECDED code).
 
 The rows are written by three writers: host row writes, the fill and the write-back of corrected rows. The fill writes all 64 rows from the channel's WEIGHT_SEED: row g gets weight bits 63:0 from r(3g + 1), bits 127:64 from r(3g + 2), bits 143:128 from bits 15:0 of r(3g + 3), and T2_g = 72. The fill runs after every core reset with the reset seed, so a channel works out of reset with random conv2 weights, and again on a FILL command. A host WRITE command writes one row from the staged WEIGHT_DATA, and a READ command loads one row, corrected, into WEIGHT_DATA. Host commands and the fill run only while the channel is disabled and not busy (see Encoder block), and nothing else writes while they run.
 
@@ -355,7 +355,7 @@ Positions of one band may coincide, in which case the band uses fewer distinct b
 Bloom memory and partitions
 ---------------------------
 
-The memory holds 8 * ``BANK_DEPTH`` words of 64 data bits and 8 check bits. A word address a has bank a[2:0] and row a >> 3. The AXI window sees word a at byte address 8a.
+The memory holds 8 * ``BANK_DEPTH`` words of 64 data bits and 8 check bits of the SECDED code (see SECDED code). A word address a has bank a[2:0] and row a >> 3. The AXI window sees word a at byte address 8a. The all-zero word has zero check bits, so clears write zeros only.
 
 A channel's partition is P = 1024 << PARTITION.SIZE words starting at word B = 1024 * PARTITION.BASE. It must be aligned (B a multiple of P) and end inside the memory, and enabled partitions must not overlap. The lower half of the partition is filter A and the upper half filter B. STATUS.ACTIVE_HALF says which one is active, and the other is the shadow. Band b of a tile always uses bank b, so the word of band b in half h is
 
@@ -365,10 +365,32 @@ A channel's partition is P = 1024 << PARTITION.SIZE words starting at word B = 1
 
 This address lies inside the partition whatever the hash. With fewer than eight bands, banks n to 7 of the partition are not used by that channel.
 
-Check bits
-~~~~~~~~~~
+SECDED code
+-----------
 
-The check bits are a Hsiao SECDED code. Each of the 72 codeword bits has an 8-bit column: data bit i (0 to 55) takes the i-th weight-3 byte value in increasing numeric order (0x07, 0x0B, 0x0D, 0x0E, 0x13, ...), data bits 56 to 63 take the first eight weight-5 values in increasing order (0x1F, 0x2F, 0x37, 0x3B, 0x3D, 0x3E, 0x4F, 0x57), and check bit j takes 1 << j. The check byte is the XOR of the columns of the set data bits. The syndrome is the stored check byte XOR the check byte of the stored data. A zero syndrome means no error, a syndrome equal to one column means a single error in that bit, which is corrected, and any other syndrome means an uncorrectable error. The all-zero word has zero check bits, so clears write zeros only.
+The Bloom memory and the conv2 weight memories use one Hsiao SECDED code at two widths, and the packet ring of the companion compressor will use it at a third. In a code of d data bits and c check bits every codeword bit has a c-bit column. Data bit i takes the i-th c-bit value of weight 3 in increasing numeric order, and when those run out the weight-5 values follow in increasing order. Check bit j takes 1 << j. The rule therefore serves at most C(c, 3) + C(c, 5) data bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Data bits
+     - Check bits
+     - Data columns
+   * - Bloom memory word
+     - 64
+     - 8
+     - bits 0 to 55 of weight 3 (0x07, 0x0B, 0x0D, 0x0E, 0x13, ...), bits 56 to 63 the first eight of weight 5 (0x1F, 0x2F, 0x37, 0x3B, 0x3D, 0x3E, 0x4F, 0x57)
+   * - Conv2 weight row
+     - 152
+     - 9
+     - bits 0 to 83 of weight 3 (0x007, 0x00B, 0x00D, 0x00E, 0x013, ...), bits 84 to 151 the first 68 of weight 5 (0x01F, 0x02F, 0x037, ..., 0x136)
+   * - Compressor packet ring entry (not yet in the design)
+     - 32
+     - 7
+     - bits 0 to 31 the first 32 of the 35 values of weight 3 (0x07, 0x0B, 0x0D, ..., 0x62)
+
+The check bits are the XOR of the columns of the set data bits, so a word of zeros has zero check bits. On a read the check bits of the stored data are computed again, and the syndrome is those XOR the stored check bits. A zero syndrome means no error. A syndrome equal to one column, of a data bit or a check bit, means a single error in that bit, which is corrected. Any other syndrome means an uncorrectable error, and the data is passed on as stored.
 
 Learning and scoring
 --------------------
@@ -1477,7 +1499,7 @@ A decoder reads the reference sample, then per block reads 4 bits, and when they
 Upsets inside the coder
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The coder keeps the δ of each block in a block store with one even parity bit per value while it chooses the option, and codes the block from the stored values. A block whose stored values fail parity when they are read is coded with no compression from the stored values, counts once in PARITY_ERRORS, sets the PARITY cause and poisons the packet. The chosen option is TMR-held. The packer never places more than 99 words for one tile. A code that would need more (which only a fault in the coder can cause) is cut after word 99, the code length field then says 3,168, the tile counts in OVERRUNS, sets the OVERRUN cause and its packet is poisoned. In all these cases the packet keeps its length limit, and no other packet changes.
+The coder keeps the δ of each block in a block store with one even parity bit per value while it chooses the option, and codes the block from the stored values. A block whose stored values fail parity when they are read is coded with no compression from the stored values, counts once in PARITY_ERRORS, sets the PARITY cause and poisons the packet. The chosen option is TMR-held. The packer never places more than 99 words for one tile. A code that would need more (which only a fault in the coder can cause) is cut after word 99, which then hold its first 3,168 bits, the code length field says 3,168, the tile counts in OVERRUNS, sets the OVERRUN cause and its packet is poisoned. In all these cases the packet keeps its length limit, and no other packet changes.
 
 Packets
 -------
@@ -1490,7 +1512,7 @@ Each admitted tile whose last beat is accepted becomes one CCSDS Space Packet of
    * - Bytes
      - Content
    * - 0 to 1
-     - Version 0, type 0, secondary header flag 1, APID: 0b00001 followed by the 11-bit APID of channel c
+     - Bits 15:13 version 0, bit 12 type 0, bit 11 secondary header flag 1, bits 10:0 the APID of channel c
    * - 2 to 3
      - Sequence flags 0b11 followed by the 14-bit sequence count of channel c
    * - 4 to 5
@@ -1506,9 +1528,9 @@ Each admitted tile whose last beat is accepted becomes one CCSDS Space Packet of
    * - 16 to 4N + 15
      - Code words 1 to N
    * - 4N + 16 to 4N + 19
-     - Error control word: 16 zero bits, then the CRC-16 of bytes 0 to 4N + 15
+     - Error control word: 16 zero bits, then the CRC-16 of bytes 0 to 4N + 15 as they are sent
 
-CRC-16 here is the CCITT polynomial x^16 + x^12 + x^5 + 1, with the register set to 0xFFFF, bits taken MSB first, and no final inversion (the check value of the ASCII string "123456789" is 0x29B1). The raw-pixel CRC runs over the 256 pixels in raster order, each as two bytes with the high byte first (bits 15:12 zero), and is computed at the input before any processing, so the ground can check every decoded tile end to end. The sequence count of channel c counts the packets of channel c sent before this one since reset, modulo 16,384. The APID is APIDc as it is when the packet's first word is first presented at the port.
+CRC-16 here is the CCITT polynomial x^16 + x^12 + x^5 + 1, with the register set to 0xFFFF, bits taken MSB first, and no final inversion (the check value of the ASCII string "123456789" is 0x29B1). The raw-pixel CRC runs over the 256 pixels in raster order, each as two bytes with the high byte first (bits 15:12 zero), and is computed at the input before any processing, so the ground can check every decoded tile end to end. The sequence count of channel c counts the packets of channel c sent before this one since reset, modulo 16,384. The APID is the value that APIDc holds in the cycle before the edge at which the packet's first word is first presented at the port, so a write that completes at that edge applies to the next packet. The sequence count advances at the same edge.
 
 ``pkt_tuser`` is high on the first word of every packet and ``pkt_tlast`` on its last word. Once a packet's first word is valid, ``pkt_tvalid`` stays high until the packet's last word is accepted, so a packet is sent in one burst that is never cut short outside reset (at the pins, W_SAFE can still hold it). Between packets ``pkt_tvalid`` can stay low for some cycles. A packet's first word is presented no later than 40 cycles after the edge at which its tile's last beat is accepted, when the output is idle at that edge and ``pkt_tready`` is high.
 
@@ -1531,7 +1553,7 @@ In cycles in which the packetizer does not read the ring, for example while ``pk
 Compressor registers
 --------------------
 
-The APB4 port reaches 32-bit registers at word-aligned byte offsets in a 4 KB space. Unused offsets and unaligned addresses read as zero and ignore writes. PSTRB and PPROT are ignored, and PSLVERR is always low, because no write is refused. Every access takes exactly two cycles, with PREADY high in the first access-phase cycle. PREADY, PRDATA and PSLVERR come from flip-flops. A read returns the register as it was in the setup-phase cycle, and a write takes effect at the edge that ends the access phase. Reset and W_SAFE act on the APB port as in the detector (see Clocks and resets, W_SAFE and Wrapper reset), so the first access after ``rst_n`` rises completes at edge 4 at the earliest.
+The APB4 port reaches 32-bit registers at word-aligned byte offsets in a 4 KB space. Unused offsets and unaligned addresses read as zero and ignore writes. PSTRB and PPROT are ignored, and PSLVERR is always low, because no write is refused. Every access takes exactly two cycles, with PREADY high in the first access-phase cycle. PREADY and PRDATA come from flip-flops, and PSLVERR is tied low. A read returns the register as it was in the setup-phase cycle, and a write takes effect at the edge that ends the access phase. Reset and W_SAFE act on the APB port as in the detector (see Clocks and resets, W_SAFE and Wrapper reset), so the first access after ``rst_n`` rises completes at edge 4 at the earliest.
 
 Access types: RW read and write, RO read only, W1C write one to clear, RC counter (32-bit, saturating at 0xFFFFFFFF, cleared only by core reset, writes ignored). TMR fields are held in three copies with a majority vote and refresh, and a vote that corrects a copy increments TMR_FIXES and sets the TMR cause. Fields not listed read as zero.
 

@@ -32,6 +32,8 @@ Checks not run or not complete
      - Proved in one job for one channel in one band of the small build (``mlg_presence_memory``), with a second channel, the scrubber and the host as free requesters of bank 0, a slot table that may change every cycle, no upsets, one reset, the watched word starting cleared and the SRAM arrays of banks 1 to 7 removed. Every band, upsets and uncorrectable words are proved only in two parts (``mlg_memory_order`` and ``mlg_learn_presence``). The second channel is free requests outside the partition, not a second learning control. The cover run reaches no host grant.
    * - Containment with the wrapper in place
      - Proved on ``mlg_top`` for two channels at the small bank depth (``mlg_top_contain``), with the units that the property does not depend on cut free and APB at the core assumed to keep to its protocol. The default build is not proved.
+   * - Packet unit test
+     - ``tb_cmp_packet`` instantiates ``mlg_secded_enc`` and ``mlg_secded_dec`` with the parameters ``DATA_W`` and ``CHECK_W`` for the ring's 32 data and 7 check bits. The shared SECDED units do not have these parameters yet, so the test does not compile. It passed with stand-in units of that form that follow the same column rule.
    * - Fault-free TMR in the proofs
      - Every proof assumes that the TMR registers hold their value.
    * - Coverage figures
@@ -50,6 +52,8 @@ Checks not run or not complete
      - ``mlg_enc_maps_order`` replaces the front end's datapath by free map writes that keep its contract (each word written within 16 cycles of the pixel that completes it), removes the SRAM arrays and ties off the host's weight commands, for frames of one to three tiles. ``mlg_enc_weight_writers`` replaces the weight decoder by its specified outcome on the watched row and compares data bits only. The front end's side of the contract is checked in simulation only, by ``dv/assert/mlg_enc_props_chk.sv``.
    * - Encoder parity tests
      - ``encoder_parity`` damages the line memory and the pooled maps, not the two pending stores, and damages pooled-map words only after the row is ready. The pending stores are covered by ``tb_enc_front`` alone.
+   * - SECDED code of the packet ring
+     - The 32 + 7 code that the compressor's packet ring will use is checked only by ``tb_secded`` and by a lint and elaboration top of its own (``dv/lint/mlg_secded_lint.v``), because no build holds it yet.
    * - Encoder overrun at the top level
      - An encoder overrun needs a downstream stall of 750 cycles, which no legal slot table allows, so only ``tb_encoder`` reaches it.
    * - Telemetry hold-off at the largest frame
