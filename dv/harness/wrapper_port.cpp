@@ -1,10 +1,13 @@
 #include "wrapper_port.h"
 
 #include <stdexcept>
+#include <utility>
 
 namespace harness {
 
 WrapperPort::WrapperPort(int channels) : model_(channels) {}
+
+WrapperPort::WrapperPort(std::vector<mlg::WbrCell> cells) : model_(std::move(cells)) {}
 
 int WrapperPort::add(std::vector<Step> steps) {
   const int id = next_id_++;

@@ -29,6 +29,7 @@ enum class Pulse { None, BeforeCapture, AfterCapture };
 class WrapperPort {
  public:
   explicit WrapperPort(int channels);
+  explicit WrapperPort(std::vector<mlg::WbrCell> cells);
 
   mlg::WrapperModel& model() { return model_; }
   const mlg::WrapperModel& model() const { return model_; }

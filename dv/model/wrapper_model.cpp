@@ -1,6 +1,7 @@
 #include "wrapper_model.h"
 
 #include <stdexcept>
+#include <utility>
 
 namespace mlg {
 
@@ -82,7 +83,9 @@ std::vector<WbrCell> wbr_cells(int channels) {
   return cells;
 }
 
-WrapperModel::WrapperModel(int channels) : cells_(wbr_cells(channels)) {
+WrapperModel::WrapperModel(int channels) : WrapperModel(wbr_cells(channels)) {}
+
+WrapperModel::WrapperModel(std::vector<WbrCell> cells) : cells_(std::move(cells)) {
   wir_shift_.assign(kWirBits, kUnknown);
   wbr_shift_.assign(cells_.size(), kUnknown);
   wbr_update_.assign(cells_.size(), kUnknown);

@@ -39,6 +39,8 @@ constexpr int kUnknown = -1;
 class WrapperModel {
  public:
   explicit WrapperModel(int channels);
+  // Another core in the same wrapper units, with its own boundary cells
+  explicit WrapperModel(std::vector<WbrCell> cells);
 
   const std::vector<WbrCell>& cells() const { return cells_; }
   int wbr_length() const { return static_cast<int>(cells_.size()); }
