@@ -191,6 +191,7 @@ ExpectedPacket Model::start_packet() {
   pending_.pop_front();
   const int channel = desc_channel(p.tile.desc);
   e.serial = p.serial;
+  e.last_beat_edge = p.last_beat_edge;
   e.channel = channel;
   e.tile = p.tile;
 

@@ -93,6 +93,7 @@ struct Pending {
 
 struct ExpectedPacket {
   uint64_t serial = 0;
+  uint64_t last_beat_edge = 0;
   int channel = 0;
   Tile tile;
   std::vector<uint32_t> words;

@@ -9,6 +9,7 @@
 
 #include "cmp_content.h"
 #include "cmp_model.h"
+#include "cmp_wrapper_cells.h"
 
 using namespace cmp;
 
@@ -447,6 +448,21 @@ void test_content() {
   check(run_lengths_end[16], "a run of the whole tile");
 }
 
+// Boundary cells against the specification's table of first cells
+
+void test_wrapper_cells() {
+  mlg::WrapperModel model(wbr_cells());
+  check_eq(model.wbr_length(), kWbrCells, "boundary cells");
+  const std::pair<const char*, int> first[] = {
+      {"til_tdata", 0},    {"til_tuser", 32},    {"til_tlast", 33},   {"til_tvalid", 34},  {"pkt_tready", 35},
+      {"apb_paddr", 36},   {"apb_psel", 48},     {"apb_penable", 49}, {"apb_pwrite", 50},  {"apb_pwdata", 51},
+      {"apb_pstrb", 83},   {"apb_pprot", 87},    {"til_tready", 90},  {"pkt_tdata", 91},   {"pkt_tuser", 123},
+      {"pkt_tlast", 124},  {"pkt_tvalid", 125},  {"apb_prdata", 126}, {"apb_pready", 158}, {"apb_pslverr", 159},
+      {"irq_error", 160},  {"irq_event", 161},
+  };
+  for (const auto& [port, cell] : first) check_eq(model.cell_index(port, 0), cell, std::string("first cell of ") + port);
+}
+
 // Worked example for the design description
 
 void worked_example() {
@@ -541,6 +557,7 @@ int main(int argc, char** argv) {
   test_ring_faults();
   test_parity_and_holdoff();
   test_content();
+  test_wrapper_cells();
   if (failures) {
     std::printf("FAIL cmp_model_selftest: %d checks failed\n", failures);
     return 1;

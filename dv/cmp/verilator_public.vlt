@@ -1,0 +1,6 @@
+`verilator_config
+
+// Upsets from the compressor's harness
+public_flat_rw -module "mlg_ram_2p" -var "mem"
+public_flat_rw -module "mlg_tmr_copy" -var "copy_q_r"
+public_flat_rw -module "mlg_cmp_*" -var "store_q"
