@@ -226,9 +226,10 @@ void Bench::sample() {
       apb_fire_ = true;
       apb_rdata_ = t.apb_prdata;
       if (t.apb_pslverr) fail("PSLVERR high on the access to " + hex(apb_addr_));
-    } else if (apb_wait_ == 0 && !apb_held_ && (apb_strict_ || out_of_reset) && reset_released_) {
-      if (cycle_ != release_edge_ + kFirstAccessEdge - 1 && cycle_ != release_edge_ + kFirstAccessEdge)
-        fail("PREADY low in the first access cycle of the access to " + hex(apb_addr_));
+    } else if (apb_wait_ == 0 && !apb_held_ && out_of_reset) {
+      // every access takes exactly two cycles; the reset tests check the
+      // first accesses after reset by their completing edge
+      fail("PREADY low in the first access cycle of the access to " + hex(apb_addr_));
     }
     ++apb_wait_;
   }

@@ -149,7 +149,11 @@ CMP_TEST(wrapper_instructions, 400000) {
   bench.wrapper_wait();
   expect_outputs(bench, port.model().wbr_update(), "WS_EXTEST after WS_PRELOAD");
   for (int step = 0; step < 6; ++step) {
-    drive_inputs(bench, random_bits(bench, cmp::kWbrCells));
+    // APB stays idle, so the pulses leave the bus protocol intact
+    std::vector<int> pins = random_bits(bench, cmp::kWbrCells);
+    pins[port.model().cell_index("apb_psel", 0)] = 0;
+    pins[port.model().cell_index("apb_penable", 0)] = 0;
+    drive_inputs(bench, pins);
     scan(bench, random_bits(bench, cmp::kWbrCells), true, true, harness::Pulse::BeforeCapture);
     expect_outputs(bench, port.model().wbr_update(), "WS_EXTEST step " + std::to_string(step));
   }
