@@ -31,6 +31,10 @@ Tile next_tile(Bench& bench, int& serial) {
 // A malformed sequence, then a good tile that must come out whole
 void malformed_then_good(Bench& bench, const std::vector<Beat>& bad, int& serial) {
   const size_t first = bench.received().size();
+  std::string shape;
+  for (const Beat& b : bad) shape += b.user ? (b.last ? 'L' : 'D') : (b.last ? 'l' : ((b.data & 0xF000F000u) ? 'r' : 'p'));
+  if (shape.size() > 12) shape = shape.substr(0, 4) + "..(" + std::to_string(shape.size()) + ").." + shape.substr(shape.size() - 4);
+  bench.note("malformed sequence " + shape);
   bench.queue(tx(bad));
   const Tile good = next_tile(bench, serial);
   bench.send(good);
@@ -136,6 +140,7 @@ CMP_TEST(disable_cut, 1500000) {
       bench.wait_until([&] { return bench.cycle() == last + delay - 2; }, 100, "the disabling cycle");
     }
     const uint64_t intended = delay < 2 ? 0 : bench.last_beat_edge() + delay;
+    bench.note("enable cleared " + std::to_string(delay) + " cycles after the last beat");
     bench.write(cmp::kRegCtrl, 0);
     if (delay >= 2 && bench.apb_done_edge() != intended) bench.fail("stimulus: disable write off its edge");
     if (delay == 0 && bench.apb_done_edge() != bench.last_beat_edge())

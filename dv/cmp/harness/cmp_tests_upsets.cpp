@@ -169,6 +169,8 @@ CMP_TEST(tmr_upsets, 1500000) {
   std::set<std::string> seen;
   int serial = 0;
   int flips = 0;
+  uint32_t counted = 0;
+  std::vector<std::string> missed;
   for (int reg = 0; reg < tmr.registers(); ++reg) {
     bench.set_sink(reg % 3 == 0 ? random_sink(bench, 0.3) : nullptr);
     for (int i = 0; i < 3; ++i, ++serial)
@@ -178,10 +180,18 @@ CMP_TEST(tmr_upsets, 1500000) {
     bench.model().tmr_fix();
     ++flips;
     seen.insert(tmr.name(reg));
-    bench.run(4);
+    bench.run(8);
+    const uint32_t fixes = bench.peek(cmp::kRegTmrFixes);
+    if (fixes != counted + 1) missed.push_back(tmr.name(reg) + " (" + std::to_string(fixes - counted) + " fixes)");
+    counted = fixes;
   }
   bench.set_sink(nullptr);
   for (const auto& name : seen) std::printf("tmr: %s\n", name.c_str());
+  if (!missed.empty()) {
+    std::string list;
+    for (const auto& m : missed) list += " " + m;
+    bench.fail("a single-copy flip did not count once in TMR_FIXES in" + list);
+  }
   bench.finish();
   bench.require(bench.model().counter(cmp::kRegTmrFixes) == static_cast<uint32_t>(flips), "flips counted");
 }
