@@ -339,11 +339,14 @@ void Bench::after_edge() {
       if ((current_packet_.words[3] >> 16) != cmp::raw_crc(e.tile))
         fail("raw-pixel CRC field " + hex(current_packet_.words[3] >> 16) + " does not match the tile sent");
       if (!e.poisoned) {
-        std::array<uint16_t, cmp::kPixels> pixels{};
-        const DecodeResult decoded = decode_tile(current_packet_.words, pixels);
-        if (decoded == DecodeResult::Rejected) fail("the decoder rejected the packet of tile " + std::to_string(e.serial));
-        if (decoded == DecodeResult::Ok && pixels != e.tile.pix)
+        const Decoded decoded = decode_tile(current_packet_.words);
+        if (decoded.available && !decoded.ok)
+          fail("the decoder rejected the packet of tile " + std::to_string(e.serial) + ": " + decoded.why);
+        if (decoded.available && decoded.pixels != e.tile.pix)
           fail("the decoded tile differs from the tile sent, tile " + std::to_string(e.serial));
+        if (decoded.available && !decoded.canonical)
+          fail("the decoder found a block option the coding rules do not choose, tile " + std::to_string(e.serial));
+        if (decoded.available) ++decoded_;
       }
       received_.push_back(current_packet_);
       if (on_packet) on_packet(current_packet_);

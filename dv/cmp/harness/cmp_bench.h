@@ -103,6 +103,8 @@ class Bench {
   int open_words() const { return static_cast<int>(receiver_.open_words().size()); }
   bool output_presented() const { return expect_open_; }
   uint64_t max_latency() const { return max_latency_; }
+  // Packets the independent decoder checked, when it is in the build
+  uint64_t decoded() const { return decoded_; }
   uint64_t latency_samples() const { return latency_samples_; }
   std::function<void(const Received&)> on_packet;
   // Called after every edge, once transfers are handed on
@@ -208,6 +210,7 @@ class Bench {
   uint64_t last_ready_low_ = 0;
   uint64_t output_idle_since_ = 0;
   uint64_t max_latency_ = 0;
+  uint64_t decoded_ = 0;
   uint64_t latency_samples_ = 0;
   // tiles whose last beat met an idle output, by serial number
   std::map<uint64_t, bool> idle_at_last_beat_;

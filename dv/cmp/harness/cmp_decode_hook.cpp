@@ -1,9 +1,7 @@
 #include "cmp_decode_hook.h"
 
-// The decoder is written separately from the specification and declares
-// bool decode_packet(const std::vector<uint32_t>& words, Tile& out) in
-// dv/cmp/decoder/decoder.h. Until it is there, packets are checked against
-// the model alone.
+// The decoder is written separately from the specification, in
+// dv/cmp/decoder. Without it, packets are checked against the model alone.
 #if __has_include("decoder.h")
 #include "decoder.h"
 #define CMP_HAVE_DECODER 1
@@ -11,17 +9,19 @@
 
 namespace cmpdv {
 
-DecodeResult decode_tile(const std::vector<uint32_t>& words, std::array<uint16_t, cmp::kPixels>& pixels) {
+Decoded decode_tile(const std::vector<uint32_t>& words) {
+  Decoded d;
 #ifdef CMP_HAVE_DECODER
-  Tile tile;
-  if (!decode_packet(words, tile)) return DecodeResult::Rejected;
-  for (int i = 0; i < cmp::kPixels; ++i) pixels[i] = static_cast<uint16_t>(tile.pix[i]);
-  return DecodeResult::Ok;
+  DecodedTile tile{};
+  d.available = true;
+  d.ok = decode_packet(words, tile, &d.why) && tile.crc_ok && tile.error_control_ok;
+  d.canonical = tile.code_canonical;
+  for (int r = 0; r < 16; ++r)
+    for (int k = 0; k < 16; ++k) d.pixels[16 * r + k] = tile.pixels[r][k];
 #else
   (void)words;
-  (void)pixels;
-  return DecodeResult::Unavailable;
 #endif
+  return d;
 }
 
 }  // namespace cmpdv

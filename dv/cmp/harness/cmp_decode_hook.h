@@ -3,15 +3,23 @@
 
 #include <array>
 #include <cstdint>
+#include <string>
 #include <vector>
 
 #include "cmp_coding.h"
 
 namespace cmpdv {
 
-enum class DecodeResult { Unavailable, Ok, Rejected };
+struct Decoded {
+  bool available = false;
+  bool ok = false;
+  // every block took the option the coding rules choose
+  bool canonical = false;
+  std::array<uint16_t, cmp::kPixels> pixels{};
+  std::string why;
+};
 
-// Pixels of the tile in raster order, decoded from a whole packet
-DecodeResult decode_tile(const std::vector<uint32_t>& words, std::array<uint16_t, cmp::kPixels>& pixels);
+// The tile in raster order, decoded from a whole packet
+Decoded decode_tile(const std::vector<uint32_t>& words);
 
 }  // namespace cmpdv

@@ -119,6 +119,8 @@ CMP_TEST(content, 600000) {
   std::printf("cover:");
   for (int o = 0; o < cmp::kOptions; ++o) std::printf(" %s=%d", cmp::option_name(o).c_str(), coverage.options[o]);
   std::printf(" ties=%d runs_at_block=%d runs_at_end=%d\n", coverage.ties, coverage.runs_inner, coverage.runs_end);
+  std::printf("decoded: %llu packets checked by the independent decoder\n",
+              static_cast<unsigned long long>(bench.decoded()));
   for (int o = 0; o < cmp::kOptions; ++o)
     bench.require(coverage.options[o] > 0, "stimulus: no block coded with " + cmp::option_name(o));
   bench.require(coverage.ties > 0 && coverage.runs_inner > 0 && coverage.runs_end > 0,
