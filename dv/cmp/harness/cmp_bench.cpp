@@ -305,6 +305,7 @@ void Bench::after_edge() {
     model_.beat(edge, fired_);
     ++beats_accepted_;
     last_beat_edge_ = edge;
+    if (fired_.user) last_desc_edge_ = edge;
     have_beat_ = false;
     // the first-word latency is specified for an idle output
     if (fired_.last && !fired_.user && !model_.pending().empty() &&

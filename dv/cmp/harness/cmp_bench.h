@@ -92,6 +92,7 @@ class Bench {
   uint64_t stalls() const { return stalls_; }
   uint64_t beats_accepted() const { return beats_accepted_; }
   uint64_t last_beat_edge() const { return last_beat_edge_; }
+  uint64_t last_descriptor_edge() const { return last_desc_edge_; }
   // Bubble-free run: every stall is counted from here
   void clear_stats();
 
@@ -184,6 +185,7 @@ class Bench {
   uint64_t stalls_ = 0;
   uint64_t beats_accepted_ = 0;
   uint64_t last_beat_edge_ = 0;
+  uint64_t last_desc_edge_ = 0;
 
   // APB master
   ApbPhase apb_phase_ = ApbPhase::Idle;

@@ -227,7 +227,17 @@ CMP_TEST(holdoff_full, 600000) {
     bench.require(held == static_cast<uint64_t>(room), std::to_string(held) + " tiles admitted while held off, room for " +
                                                            std::to_string(room));
     bench.require(bench.stalls() > 1000, "the input did not stall at the descriptor");
+    // the room of the first packet shows at til_tready within four cycles
+    // of its last word
+    const uint64_t stalled_since = bench.last_descriptor_edge();
     bench.set_sink(nullptr);
+    bench.wait_until([&] { return bench.last_descriptor_edge() != stalled_since; }, 2000, "the stalled descriptor");
+    const uint64_t freed = bench.received().at(first).last_edge;
+    std::printf("room: descriptor accepted %lld cycles after the first packet's last word\n",
+                static_cast<long long>(bench.last_descriptor_edge()) - static_cast<long long>(freed));
+    bench.require(bench.last_descriptor_edge() <= freed + 5,
+                  "the stalled descriptor was accepted " + std::to_string(bench.last_descriptor_edge() - freed) +
+                      " cycles after the first packet's last word freed its room");
     bench.drain();
     expect_tiles(bench, first, tiles);
     bench.require(bench.model().counter(cmp::kRegHoldoffs) == static_cast<uint32_t>(phase + 1),
@@ -244,6 +254,8 @@ CMP_TEST(apid_change, 200000) {
   for (int i = 0; i < 3; ++i) bench.send(with_desc(cmp::noise_tile(rng, 4), 2, i));
   bench.wait_until([&] { return bench.output_presented(); }, 2000, "the first packet");
   bench.run(50);
+  const uint32_t status = bench.read(cmp::kRegStatus);
+  bench.require((status & 2) == 0, "STATUS.IDLE set with packets held at the output");
   bench.write(cmp::kRegApid0 + 8, 0x155);
   bench.set_sink(nullptr);
   bench.drain();

@@ -22,6 +22,10 @@ CMP_TEST(reset_values, 20000) {
   bench.write(cmp::kRegSeqCount0, 0x55);
   bench.write(cmp::kRegId, 0);
   bench.write(0x0FC, 0xFFFFFFFF);
+  // unaligned addresses ignore writes
+  bench.write(cmp::kRegCtrl + 1, 1);
+  bench.write(cmp::kRegChannelMask + 2, 0);
+  bench.write(cmp::kRegHoldoffLimit + 3, 0);
   bench.check_registers();
   // a second reset brings every value back
   bench.reset();

@@ -172,10 +172,14 @@ CMP_TEST(tmr_upsets, 1500000) {
   uint32_t counted = 0;
   std::vector<std::string> missed;
   for (int reg = 0; reg < tmr.registers(); ++reg) {
-    bench.set_sink(reg % 3 == 0 ? random_sink(bench, 0.3) : nullptr);
+    // the output held off with packets queued, or moving at random
+    if (reg % 2 == 0)
+      bench.set_sink([](uint64_t) { return false; });
+    else
+      bench.set_sink(random_sink(bench, 0.5));
     for (int i = 0; i < 3; ++i, ++serial)
       bench.send(with_desc(cmp::noise_tile(bench.rng(), 1 + serial % 12), serial % 4, serial), 0.05);
-    bench.run(60 + bench.rng()() % 300);
+    bench.run(60 + bench.rng()() % 400);
     tmr.flip(reg, static_cast<int>(bench.rng()() % 3), static_cast<int>(bench.rng()() % tmr.width(reg)));
     bench.model().tmr_fix();
     ++flips;
@@ -184,6 +188,8 @@ CMP_TEST(tmr_upsets, 1500000) {
     const uint32_t fixes = bench.peek(cmp::kRegTmrFixes);
     if (fixes != counted + 1) missed.push_back(tmr.name(reg) + " (" + std::to_string(fixes - counted) + " fixes)");
     counted = fixes;
+    bench.set_sink(random_sink(bench, 0.7));
+    bench.run(200);
   }
   bench.set_sink(nullptr);
   for (const auto& name : seen) std::printf("tmr: %s\n", name.c_str());
