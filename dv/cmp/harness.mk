@@ -14,7 +14,7 @@ CMP_CXX ?= g++
 CMP_BUILD_JOBS ?= $(or $(JOBS),2)
 CMP_TOP := mlg_cmp_top
 
-CMP_TESTS := reset_values apb_first_cycle content back_to_back throughput latency backpressure holdoff_full \
+CMP_TESTS := reset_values apb_first_cycle content back_to_back throughput latency counter_delay backpressure holdoff_full \
   apid_change sequence_wrap malformed disable_cut reset_midtraffic reset_packet_positions wrapper_instructions \
   wsafe_traffic ring_upsets scrub_holdoff store_parity tmr_upsets
 

@@ -185,6 +185,22 @@ CMP_TEST(latency, 400000) {
   bench.check_registers();
 }
 
+// The packet counters and the PACKET cause follow the last word within
+// four cycles
+CMP_TEST(counter_delay, 200000) {
+  start(bench);
+  for (int i = 0; i < 20; ++i) {
+    const size_t before = bench.received().size();
+    bench.send(with_desc(cmp::noise_tile(bench.rng(), 1 + i % 12), i % 4, i));
+    bench.wait_until([&] { return bench.received().size() > before; }, 2000, "the packet");
+    bench.run(4);
+    bench.read(i % 2 ? cmp::kRegWordsSent : cmp::kRegPacketsSent);
+    bench.read(cmp::kRegEvtStatus);
+    bench.write(cmp::kRegEvtStatus, 0x2);
+  }
+  bench.finish();
+}
+
 // Random output backpressure of several patterns
 CMP_TEST(backpressure, 1500000) {
   start(bench);
