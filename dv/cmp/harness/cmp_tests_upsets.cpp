@@ -155,7 +155,7 @@ CMP_TEST(store_parity, 600000) {
     // a tile between, untouched
     send_all(bench, {with_desc(cmp::noise_tile(bench.rng(), 4), 0, serial++)}, 0.2);
   }
-  std::printf("store_parity: %d blocks with a parity error\n", injected);
+  std::printf("store_parity: %d blocks with a parity error in %s\n", injected, store.name().c_str());
   bench.require(injected >= 12, "stimulus: the store held too few blocks at the flip");
   bench.finish();
 }

@@ -212,6 +212,21 @@ CMP_TEST(wsafe_traffic, 600000) {
     bench.run(200 + 331 * round);
     bench.wrapper_load(WrapperInstruction::Safe);
     bench.run(round == 3 ? 20 : 3000);
+    if (round == 1) {
+      // an access begun under W_SAFE waits, and completes at the second
+      // edge after the hold ends
+      bench.apb_begin_write(cmp::kRegHoldoffLimit, 300);
+      bench.run(50);
+      bench.require(bench.apb_open(), "an APB write completed under W_SAFE");
+      bench.wrapper_load(WrapperInstruction::Bypass);
+      bench.apb_end_write();
+      const uint64_t first = bench.wrapper_change_cycle() + kSelectSyncCycles + 2;
+      if (bench.apb_done_edge() < first || bench.apb_done_edge() > first + 1)
+        bench.fail("APB write held by W_SAFE completed " +
+                   std::to_string(bench.apb_done_edge() - bench.wrapper_change_cycle()) +
+                   " edges after the WIR update that ended W_SAFE, expected " +
+                   std::to_string(first - bench.wrapper_change_cycle()) + " or one more");
+    }
     bench.wrapper_load(WrapperInstruction::Bypass);
     bench.drain();
     expect_tiles(bench, first, tiles);
