@@ -8,6 +8,7 @@ rtl/mlg_secded_dec.v
 rtl/mlg_ram_2p.v
 rtl/mlg_cmp_ingest.v
 rtl/mlg_cmp_predict.v
+rtl/mlg_cmp_gamma.v
 rtl/mlg_cmp_cost.v
 rtl/mlg_cmp_select.v
 rtl/mlg_cmp_store.v
