@@ -32,10 +32,6 @@ Checks not run or not complete
      - Proved in one job for one channel in one band of the small build (``mlg_presence_memory``), with a second channel, the scrubber and the host as free requesters of bank 0, a slot table that may change every cycle, no upsets, one reset, the watched word starting cleared and the SRAM arrays of banks 1 to 7 removed. Every band, upsets and uncorrectable words are proved only in two parts (``mlg_memory_order`` and ``mlg_learn_presence``). The second channel is free requests outside the partition, not a second learning control. The cover run reaches no host grant.
    * - Containment with the wrapper in place
      - Proved on ``mlg_top`` for two channels at the small bank depth (``mlg_top_contain``), with the units that the property does not depend on cut free and APB at the core assumed to keep to its protocol. The default build is not proved.
-   * - Packet unit test
-     - ``tb_cmp_packet`` instantiates ``mlg_secded_enc`` and ``mlg_secded_dec`` with the parameters ``DATA_W`` and ``CHECK_W`` for the ring's 32 data and 7 check bits. The shared SECDED units do not have these parameters yet, so the test does not compile. It passed with stand-in units of that form that follow the same column rule.
-   * - Compressor coder after power-on and after a drop
-     - The compressor's top-level tests find two faults in the coder. After power-on with the flip-flops starting at ones or random values, as the tests start them, the first tile with nonzero mapped values is coded too short (a noise tile gets 3 code words where the model gives 41) and ``mlg_cmp_coder_chk`` fires ``a_store_half_free`` in the tile's third block, while flip-flops starting at zero give the right packet. A flat tile first hides it, so some state that reset does not clear is involved. Independently, a tile dropped at the input, of any drop kind and after any number of pixel beats, makes the next good tile's code too short in the same way. Fifteen of the 21 compressor tests fail on the first fault, and ``cmp_malformed``, ``cmp_disable_cut`` and some seeds of ``cmp_wrapper_instructions`` on the second as well.
    * - Fault-free TMR in the proofs
      - Every proof assumes that the TMR registers hold their value.
    * - Coverage figures
