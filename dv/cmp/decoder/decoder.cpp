@@ -246,6 +246,7 @@ uint8_t cmp_best_option(const uint16_t mapped[16]) {
 
 bool decode_packet(const std::vector<uint32_t>& words, DecodedTile& out, std::string* why) {
   std::memset(&out, 0, sizeof out);
+  if (why) why->clear();
   Verdict verdict{why};
 
   // Length limits

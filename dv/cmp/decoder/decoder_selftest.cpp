@@ -129,9 +129,9 @@ bool same_pixels(const DecodedTile& decoded, const Tile& tile) {
 void expect_good(const std::string& name, const std::vector<uint32_t>& words, const Tile& tile,
                  const std::vector<uint8_t>& options, size_t length) {
   DecodedTile decoded;
-  std::string why;
+  std::string why = "stale";
   bool ok = decode_packet(words, decoded, &why);
-  check(ok, name + " decodes (" + why + ")");
+  check(ok && why.empty(), name + " decodes (" + why + ")");
   check(options.size() == 16, name + " lists 16 blocks");
   check(decoded.crc_ok && decoded.error_control_ok && !decoded.poisoned_form && decoded.code_canonical,
         name + " flags");
