@@ -221,6 +221,8 @@ UNIT_TESTS := $(basename $(notdir $(sort $(wildcard dv/tests/unit/tb_*.sv))))
 TOP_TESTS ?=
 TOP_TEST_DEPS ?=
 include dv/harness/harness.mk
+include dv/cmp/harness.mk
+include dv/cmp/decoder/decoder.mk
 
 UNIT_RESULTS := $(UNIT_TESTS:%=$(TEST_DIR)/unit/%.result)
 TOP_RESULTS := $(TOP_TESTS:%=$(TEST_DIR)/top/%.result)

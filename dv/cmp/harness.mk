@@ -21,15 +21,15 @@ CMP_TESTS := reset_values apb_first_cycle content back_to_back throughput latenc
 CMP_MODEL_SOURCES := dv/cmp/model/cmp_coding.cpp dv/cmp/model/cmp_content.cpp dv/cmp/model/cmp_model.cpp \
   dv/cmp/model/cmp_wrapper_cells.cpp dv/model/wrapper_model.cpp
 CMP_MODEL_HEADERS := $(wildcard dv/cmp/model/*.h) dv/model/wrapper_model.h
-# The independent decoder joins the build once it is there
-CMP_DECODER_SOURCES := $(wildcard dv/cmp/decoder/*.cpp)
-CMP_DECODER_HEADERS := $(wildcard dv/cmp/decoder/*.h)
+# The decoder written apart from the model checks every packet
+CMP_DECODER_SOURCES := dv/cmp/decoder/decoder.cpp
+CMP_DECODER_HEADERS := dv/cmp/decoder/decoder.h
 CMP_HARNESS_SOURCES := $(wildcard dv/cmp/harness/*.cpp) dv/harness/wrapper_port.cpp dv/harness/tmr_access.cpp \
   $(CMP_DECODER_SOURCES)
 CMP_HARNESS_HEADERS := $(wildcard dv/cmp/harness/*.h) dv/harness/wrapper_port.h dv/harness/tmr_access.h \
   $(CMP_DECODER_HEADERS)
 CMP_INCLUDES := -I$(abspath dv/cmp/harness) -I$(abspath dv/cmp/model) -I$(abspath dv/harness) -I$(abspath dv/model) \
-  $(if $(CMP_DECODER_HEADERS),-I$(abspath dv/cmp/decoder))
+  -I$(abspath dv/cmp/decoder)
 CMP_RTL := $(filter %.v %.sv,$(shell cat rtl/mlg_cmp.f 2> /dev/null))
 CMP_HARNESS := $(CMP_HARNESS_OUT)/harness
 
