@@ -1,13 +1,15 @@
 # Checks of the synthesized netlist, outside CI. Both take the netlist that
 # make synth wrote for SYNTH_TOP and SYNTH_BUILD, and fail if it is missing
-# or older than the RTL.
+# or older than the RTL. The detector's top is the default, and the
+# compressor is checked with SYNTH_TOP=mlg_cmp_top SYNTH_BUILD=cmp.
 #
 # make netlist-tmr: every triplicated register of the RTL keeps three
 #   flip-flops per bit in the netlist.
 # make netlist-sim: the netlist, started from X, leaves reset with its control
-#   outputs known, matches the reference model's register reads, packets and
-#   AXI window data on every channel, and outvotes and counts an upset TMR
-#   copy.
+#   outputs known and outvotes and counts an upset TMR copy. The detector
+#   matches the reference model's register reads, packets and AXI window
+#   data on every channel, the compressor its register reads, interrupts,
+#   packets and raw-pixel CRCs for tiles of several kinds of content.
 
 NETLIST_DIR := $(BUILD_DIR)/netlist
 NETLIST_FILE = $(SYNTH_DIR)/$(SYNTH_NAME).v
@@ -18,6 +20,26 @@ NETLIST_CHANNELS = $(shell sed -n 's/^-GNUM_CHANNELS=//p' $(NETLIST_BUILD_FILE))
 NETLIST_BANK_DEPTH = $(shell sed -n 's/^-GBANK_DEPTH=//p' $(NETLIST_BUILD_FILE))
 NETLIST_DEFINES = MLG_CHANNELS=$(NETLIST_CHANNELS) $(if $(filter mlg_top,$(SYNTH_TOP)),MLG_NETLIST_WRAPPED)
 NETLIST_EXPECT := $(NETLIST_DIR)/expect
+NETLIST_CMP_EXPECT := $(NETLIST_DIR)/cmp_expect
+NETLIST_CMP_MODEL_SOURCES := dv/cmp/model/cmp_coding.cpp dv/cmp/model/cmp_content.cpp dv/cmp/model/cmp_model.cpp
+NETLIST_CMP_MODEL_HEADERS := dv/cmp/model/cmp_coding.h dv/cmp/model/cmp_content.h dv/cmp/model/cmp_model.h
+
+# Testbench, expected values and plusargs of each top
+ifeq ($(SYNTH_TOP),mlg_cmp_top)
+NETLIST_BENCH := tb_cmp_netlist
+NETLIST_SIM_EXPECT = $(NETLIST_CMP_EXPECT)
+NETLIST_SIM_EXPECT_ARGS = --out $(NETLIST_OUT)
+NETLIST_SIM_DEFINES =
+NETLIST_SIM_ARGS = +script=$(NETLIST_OUT)/script.hex +beats=$(NETLIST_OUT)/beats.hex \
+	+packets=$(NETLIST_OUT)/packets.hex +index=$(NETLIST_OUT)/index.hex
+else
+NETLIST_BENCH := tb_netlist
+NETLIST_SIM_EXPECT = $(NETLIST_EXPECT)
+NETLIST_SIM_EXPECT_ARGS = --channels $(NETLIST_CHANNELS) --bank-depth $(NETLIST_BANK_DEPTH) --out $(NETLIST_OUT)
+NETLIST_SIM_DEFINES = $(NETLIST_DEFINES)
+NETLIST_SIM_ARGS = +script=$(NETLIST_OUT)/script.hex +pixels=$(NETLIST_OUT)/pixels.hex \
+	+packets=$(NETLIST_OUT)/packets.hex
+endif
 
 .PHONY: netlist-tmr netlist-sim netlist-fresh
 
@@ -40,18 +62,21 @@ $(NETLIST_EXPECT): $(MODEL_SOURCES) $(MODEL_HEADERS) dv/netlist/expect.cpp
 	@mkdir -p $(@D)
 	$(HARNESS_CXX) -std=c++17 -O2 -Wall -Wextra -Idv/model -o $@ $(MODEL_SOURCES) dv/netlist/expect.cpp
 
-netlist-sim: netlist-fresh $(NETLIST_EXPECT)
-	@case "$(SYNTH_TOP)" in mlg_top|mlg_core) ;; *) echo "FAIL netlist-sim: no testbench for $(SYNTH_TOP)"; exit 1;; esac
+$(NETLIST_CMP_EXPECT): $(NETLIST_CMP_MODEL_SOURCES) $(NETLIST_CMP_MODEL_HEADERS) dv/netlist/cmp_expect.cpp
+	@mkdir -p $(@D)
+	$(HARNESS_CXX) -std=c++17 -O2 -Wall -Wextra -Idv/cmp/model -o $@ $(NETLIST_CMP_MODEL_SOURCES) dv/netlist/cmp_expect.cpp
+
+netlist-sim: netlist-fresh $(NETLIST_SIM_EXPECT)
+	@case "$(SYNTH_TOP)" in mlg_top|mlg_core|mlg_cmp_top) ;; *) echo "FAIL netlist-sim: no testbench for $(SYNTH_TOP)"; exit 1;; esac
 	@mkdir -p $(NETLIST_OUT)
-	@$(NETLIST_EXPECT) --channels $(NETLIST_CHANNELS) --bank-depth $(NETLIST_BANK_DEPTH) --out $(NETLIST_OUT)
+	@$(NETLIST_SIM_EXPECT) $(NETLIST_SIM_EXPECT_ARGS)
 	@log=$(NETLIST_OUT)/sim.log; \
 	echo "netlist simulation of $(SYNTH_NAME), log in $$log"; \
-	timeout $(TEST_TIMEOUT) $(call NETLIST_SIM_CMD,$(NETLIST_FILE),dv/netlist/tb_netlist.sv,$(NETLIST_DEFINES), \
-	  +script=$(NETLIST_OUT)/script.hex +pixels=$(NETLIST_OUT)/pixels.hex +packets=$(NETLIST_OUT)/packets.hex) \
-	  > $$log 2>&1; \
+	timeout $(TEST_TIMEOUT) $(call NETLIST_SIM_CMD,$(NETLIST_FILE),dv/netlist/$(NETLIST_BENCH).sv,$(NETLIST_SIM_DEFINES), \
+	  $(NETLIST_SIM_ARGS)) > $$log 2>&1; \
 	status=$$?; \
-	grep -m 10 -E "^(ERROR|tb_netlist)" $$log; \
-	if [ $$status -eq 0 ] && grep -qxF "PASS tb_netlist" $$log; then \
+	grep -m 10 -E "^(ERROR|$(NETLIST_BENCH))" $$log; \
+	if [ $$status -eq 0 ] && grep -qxF "PASS $(NETLIST_BENCH)" $$log; then \
 	  echo "PASS netlist-sim $(SYNTH_NAME)"; \
 	else \
 	  echo "FAIL netlist-sim $(SYNTH_NAME): exit status $$status"; exit 1; \
