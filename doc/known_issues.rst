@@ -37,7 +37,7 @@ Checks not run or not complete
    * - Coverage figures
      - Verilator counts statement blocks and branches, not every line, so continuous assignments are not measured and the coverage figure flatters the datapath. ``mlg_top`` and ``mlg_wrapper`` hold only continuous assignments and instances, so no point is counted in them.
    * - Netlist simulation scope
-     - ``make netlist-sim`` runs one test on the synthesized ``mlg_top`` without timing, with the wrapper in WS_BYPASS. No wrapper instruction, W_SAFE or reset under traffic runs on the netlist.
+     - ``make netlist-sim`` runs one test on the synthesized ``mlg_top`` and one on the synthesized ``mlg_cmp_top``, without timing and with the wrapper in WS_BYPASS. The compressor's test sends only well-formed tiles, apart from one on a masked channel, and injects no ring or block store upset. No wrapper instruction, W_SAFE or reset under traffic runs on the netlist.
    * - Frames-in-flight limit at the top level
      - A legal slot table keeps the limit out of reach, so only the ingest unit test reaches it. ``frames_in_flight`` runs the leanest legal table under full contention and sees no drop. The reference model follows a drop only when a test names the frame, which only its self-test does.
    * - Slot table changes

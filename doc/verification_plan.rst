@@ -140,10 +140,10 @@ Each point names the test that must reach it.
      - Upset in one copy of learning control's aging register, outvoted and counted
      - ``learn_tmr_upset``
    * - TMR in the netlist
-     - Three flip-flops per TMR bit in the synthesized ``mlg_top``, and an upset injected into one copy of the netlist corrected and counted
+     - Three flip-flops per TMR bit in the synthesized ``mlg_top`` and ``mlg_cmp_top``, and an upset injected into one copy of each netlist corrected and counted
      - ``make netlist-tmr`` and ``make netlist-sim``, outside CI
    * - Netlist from X
-     - Control outputs known through reset, register reads, packets and AXI data equal to the model on the synthesized ``mlg_top``
+     - Control outputs known through reset, register reads, packets and AXI data equal to the model on the synthesized ``mlg_top``, and register reads, interrupts, packets and raw-pixel CRCs of tiles of several kinds of content equal to the compressor's model on the synthesized ``mlg_cmp_top``
      - ``make netlist-sim``, outside CI
 
 Stated targets
