@@ -316,9 +316,16 @@ def active_lines(lines):
 
 
 def read_list(path):
+    """Source files of a list, with the lists it names after -f read in place."""
     with open(path) as handle:
         entries = [line.split("//")[0].strip() for line in handle]
-    return [e for e in entries if e and e[0] not in "+-"]
+    files = []
+    for e in entries:
+        if e.startswith("-f "):
+            files += read_list(e[3:].strip())
+        elif e and e[0] not in "+-":
+            files.append(e)
+    return files
 
 
 def unit_tests():
@@ -334,9 +341,9 @@ def unit_tests():
     return owner
 
 
-def candidates(owner, patterns=("*",)):
+def candidates(owner, patterns=("*",), rtl_list=RTL_LIST):
     rows = []
-    for path in read_list(RTL_LIST):
+    for path in read_list(rtl_list):
         if path not in owner or not any(fnmatch.fnmatch(path, p) for p in patterns):
             continue
         with open(path) as handle:
@@ -377,9 +384,9 @@ def shuffle(items, seed):
     return out.stdout.split("\n")[:-1]
 
 
-def draw(seed, draw_number, wanted, taken, patterns=("*",)):
+def draw(seed, draw_number, wanted, taken, patterns=("*",), rtl_list=RTL_LIST):
     owner = unit_tests()
-    pool = {"{}:{}".format(c[0], c[1]): c for c in candidates(owner, patterns)}
+    pool = {"{}:{}".format(c[0], c[1]): c for c in candidates(owner, patterns, rtl_list)}
     rows = []
     for position, key in enumerate(shuffle(sorted(pool), "{}-{}".format(seed, draw_number))):
         path, number, text, parsed, cls, operators = pool[key]
@@ -420,11 +427,12 @@ def write_table(path, rows, removed):
         handle.writelines("\t".join(str(row[c]) for c in COLUMNS) + "\n" for row in rows)
 
 
-def add_rows(path, wanted, seed, patterns=("*",)):
+def add_rows(path, wanted, seed, patterns=("*",), rtl_list=RTL_LIST):
     """Append a new draw for lines that no row, kept or removed, holds."""
     rows, removed = read_table(path)
     every = rows + removed
-    added = draw(seed, max(int(r["draw"]) for r in every) + 1, wanted, {(r["file"], r["old"]) for r in every}, patterns)
+    taken = {(r["file"], r["old"]) for r in every}
+    added = draw(seed, max(int(r["draw"]) for r in every) + 1, wanted, taken, patterns, rtl_list)
     first = max(int(r["id"][1:]) for r in every) + 1
     for number, row in enumerate(added, first):
         row["id"] = "M{:02d}".format(number)
@@ -438,6 +446,7 @@ def main():
     parser.add_argument("--control", type=int, default=0, help="control rows to append")
     parser.add_argument("--datapath", type=int, default=0, help="datapath rows to append")
     parser.add_argument("--files", nargs="+", default=["*"], help="draw only from RTL files that match these patterns")
+    parser.add_argument("--rtl-list", default=RTL_LIST, help="file list of the design to draw from")
     parser.add_argument("--remove", metavar="ID", help="remove a row and draw its replacement")
     parser.add_argument("--reason", choices=["no build", "line gone"], help="why the row is removed")
     parser.add_argument("--seed", default=SEED, help="seed of the shuffle")
@@ -445,10 +454,11 @@ def main():
     args = parser.parse_args()
 
     if args.list:
-        for path, number, text, parsed, cls, operators in candidates(unit_tests(), args.files):
+        for path, number, text, parsed, cls, operators in candidates(unit_tests(), args.files, args.rtl_list):
             print("{}:{}\t{}\t{}\t{}".format(path, number, cls, ",".join(operators), text))
     elif args.control or args.datapath:
-        add_rows(args.table, {"control": args.control, "datapath": args.datapath}, args.seed, args.files)
+        add_rows(args.table, {"control": args.control, "datapath": args.datapath}, args.seed, args.files,
+                 args.rtl_list)
     elif args.remove:
         rows, removed = read_table(args.table)
         gone = [r for r in rows if r["id"] == args.remove]
@@ -456,7 +466,7 @@ def main():
             sys.exit("--remove needs a row of the table and --reason")
         gone[0]["result"] = args.reason
         write_table(args.table, [r for r in rows if r is not gone[0]], removed + gone)
-        add_rows(args.table, {gone[0]["class"]: 1}, args.seed)
+        add_rows(args.table, {gone[0]["class"]: 1}, args.seed, rtl_list=args.rtl_list)
     elif os.path.exists(args.table):
         sys.exit("{} exists; later draws only add rows (--control, --datapath)".format(args.table))
     else:

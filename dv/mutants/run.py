@@ -101,10 +101,16 @@ def simulate(test, args, folder, log, timeout):
 def prepare(row, folder):
     """Copy the test's sources into folder and apply the fault; return the outcome or None."""
     shutil.rmtree(folder, ignore_errors=True)
-    with open(os.path.join(TEST_DIR, row["test"] + ".f")) as handle:
-        entries = [s for s in (line.split("//")[0].strip() for line in handle) if s]
-    sources = [e for e in entries if not e.startswith(("+", "-"))]
-    for path in sources + [os.path.join(TEST_DIR, row["test"] + ext) for ext in (".f", ".sv")]:
+    def read(path):
+        with open(path) as handle:
+            return [s for s in (line.split("//")[0].strip() for line in handle) if s]
+
+    entries = read(os.path.join(TEST_DIR, row["test"] + ".f"))
+    # A list named with -f is copied and read in place
+    lists = [e[3:].strip() for e in entries if e.startswith("-f ")]
+    every = entries + [e for name in lists for e in read(name)]
+    sources = [e for e in every if not e.startswith(("+", "-"))]
+    for path in sources + lists + [os.path.join(TEST_DIR, row["test"] + ext) for ext in (".f", ".sv")]:
         os.makedirs(os.path.join(folder, os.path.dirname(path)), exist_ok=True)
         shutil.copy2(path, os.path.join(folder, path))
     # C++ sources of a testbench need the headers beside them
@@ -113,7 +119,7 @@ def prepare(row, folder):
         for name in os.listdir(home or "."):
             if name.endswith((".h", ".hpp")):
                 shutil.copy2(os.path.join(home, name), os.path.join(folder, home, name))
-    for entry in (e for e in entries if e.startswith("+incdir+")):
+    for entry in (e for e in every if e.startswith("+incdir+")):
         for include in entry[len("+incdir+"):].split("+"):
             if include and not os.path.exists(os.path.join(folder, include)):
                 shutil.copytree(include, os.path.join(folder, include))
