@@ -122,6 +122,12 @@ module tb;
   wire dir_overrun_event;
   wire dir_busy;
 
+  // Second extension index driven directly
+  logic [11:0] gamma_left = '0;
+  logic [11:0] gamma_right = '0;
+  wire [9:0] gamma_value;
+  wire gamma_big;
+
   always #5 clk = ~clk;
 
   always @(posedge clk) begin
@@ -219,6 +225,13 @@ module tb;
       .pck_end_crc      (dir_out_end_crc),
       .pck_overrun_event(dir_overrun_event),
       .pck_busy         (dir_busy)
+  );
+
+  mlg_cmp_gamma u_gamma_direct (
+      .gam_left (gamma_left),
+      .gam_right(gamma_right),
+      .gam_value(gamma_value),
+      .gam_big  (gamma_big)
   );
 
   int errors = 0;
@@ -930,6 +943,27 @@ module tb;
            "direct packer: %0d overrun events, expected %0d", direct_overruns, overruns_expected));
   endtask
 
+  // Index driven directly. The coder only chooses the second extension for
+  // blocks of small pairs, so a wrong index of a larger pair never reaches
+  // its output and is checked here. The pairs are every one below 64, then
+  // a fixed spread over the full range, to leave the random stream alone.
+  task automatic check_gamma(input int u, input int v);
+    gamma_left  = u;
+    gamma_right = v;
+    @(negedge clk);
+    if (gamma_big != (u + v >= 32))
+      fail($sformatf("direct gamma (%0d, %0d): big %b", u, v, gamma_big));
+    else if (!gamma_big && gamma_value != gamma(u, v))
+      fail($sformatf("direct gamma (%0d, %0d): %0d, expected %0d", u, v, gamma_value, gamma(u, v)));
+  endtask
+
+  task automatic run_gamma();
+    for (int u = 0; u < 64; u++) begin
+      for (int v = 0; v < 64; v++) check_gamma(u, v);
+    end
+    for (int i = 0; i < 1024; i++) check_gamma((i * 1103 + 7) % 4096, (i * 2011 + 13) % 4096);
+  endtask
+
   initial begin
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -938,6 +972,7 @@ module tb;
     fork
       run_tiles();
       run_direct();
+      run_gamma();
     join
 
     // Drain
