@@ -363,8 +363,8 @@ Host
 
 ``mlg_cmp_host`` registers every response at the setup edge, so PRDATA and PREADY come from flip-flops, PSLVERR is tied low, and no path runs from a unit into an APB output. Counters are ``mlg_sat_counters`` of 32 bits, and the TMR fixes of all units are summed per cycle by a population count. The hold-off count runs on the core's view of ``pkt_tvalid`` and ``pkt_tready`` and stops while the wrapper's force signal is high.
 
-Worked example
-~~~~~~~~~~~~~~
+Worked tile code
+~~~~~~~~~~~~~~~~
 
 We follow one small tile through prediction, mapping, the choice of options and the packer. The tile is flat at 812 in rows 0 to 9, except for one spike of 830 at row 6, column 9. Rows 10 to 15 are a gentle ramp: row r holds 812 + 2(r - 9) + k / 4 at column k (integer division). The descriptor is channel 1, frame 0x2A7, tile row 12, tile column 33, score 9. All figures in this section were produced by the reference model of the compressor's verification environment.
 
