@@ -86,17 +86,6 @@ lint-module-%: FORCE
 	@$(VERILATOR_LINT) -f $(RTL_LIST) --top-module $* 2>&1 | grep -v '^- ' ; exit $${PIPESTATUS[0]}
 	@$(SLANG_LINT) -f $(RTL_LIST) --top $*
 
-# The SECDED code at a width that no build holds yet, through a top of its own
-SECDED_LINT_TOP := mlg_secded_lint
-SECDED_LINT_LIST := dv/lint/$(SECDED_LINT_TOP).f
-LINT_JOBS += lint-secded
-ELAB_JOBS += elab-secded
-
-lint-secded: FORCE
-	@echo "lint $(SECDED_LINT_TOP)"
-	@$(VERILATOR_LINT) -f $(SECDED_LINT_LIST) --top-module $(SECDED_LINT_TOP) 2>&1 | grep -v '^- ' ; exit $${PIPESTATUS[0]}
-	@$(SLANG_LINT) -f $(SECDED_LINT_LIST) --top $(SECDED_LINT_TOP)
-
 # Synthesis lint
 
 elab: $(ELAB_JOBS)
@@ -109,10 +98,6 @@ elab-build-%: FORCE
 elab-module-%: FORCE
 	@echo "elab $*"
 	@$(call SYNTH_LINT_CMD,$*,$(RTL_LIST))
-
-elab-secded: FORCE
-	@echo "elab $(SECDED_LINT_TOP)"
-	@$(call SYNTH_LINT_CMD,$(SECDED_LINT_TOP),$(SECDED_LINT_LIST))
 
 # Synthesis
 #

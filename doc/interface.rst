@@ -385,7 +385,7 @@ The Bloom memory and the conv2 weight memories use one Hsiao SECDED code at two 
      - 152
      - 9
      - bits 0 to 83 of weight 3 (0x007, 0x00B, 0x00D, 0x00E, 0x013, ...), bits 84 to 151 the first 68 of weight 5 (0x01F, 0x02F, 0x037, ..., 0x136)
-   * - Compressor packet ring entry (not yet in the design)
+   * - Compressor packet ring word
      - 32
      - 7
      - bits 0 to 31 the first 32 of the 35 values of weight 3 (0x07, 0x0B, 0x0D, ..., 0x62)

@@ -50,8 +50,6 @@ Checks not run or not complete
      - ``mlg_enc_maps_order`` replaces the front end's datapath by free map writes that keep its contract (each word written within 16 cycles of the pixel that completes it), removes the SRAM arrays and ties off the host's weight commands, for frames of one to three tiles. ``mlg_enc_weight_writers`` replaces the weight decoder by its specified outcome on the watched row and compares data bits only. The front end's side of the contract is checked in simulation only, by ``dv/assert/mlg_enc_props_chk.sv``.
    * - Encoder parity tests
      - ``encoder_parity`` damages the line memory and the pooled maps, not the two pending stores, and damages pooled-map words only after the row is ready. The pending stores are covered by ``tb_enc_front`` alone.
-   * - SECDED code of the packet ring
-     - The 32 + 7 code that the compressor's packet ring will use is checked only by ``tb_secded`` and by a lint and elaboration top of its own (``dv/lint/mlg_secded_lint.v``), because no build holds it yet.
    * - Encoder overrun at the top level
      - An encoder overrun needs a downstream stall of 750 cycles, which no legal slot table allows, so only ``tb_encoder`` reaches it.
    * - Telemetry hold-off at the largest frame
