@@ -1544,7 +1544,7 @@ A packet is poisoned when any of these happened to it: a code word was uncorrect
 Packet ring
 ~~~~~~~~~~~
 
-Code words wait in a ring of 512 words, each with 7 check bits of the SECDED code whose column rule is given under Check bits (data bit i of the 32 takes the i-th 7-bit value of weight 3 in increasing order, check bit j takes 1 << j). After reset the first code word goes to ring address 0, and the code words of every tile that is not dropped follow in order, wrapping from 511 to 0. The words of a dropped tile are overwritten by the next tile, which starts at the dropped tile's first address. Data bits 31:0 of a ring word sit in the ring's 32-bit macro and check bits 6:0 in bits 6:0 of its 8-bit macro at the same address, with bit 7 written as zero.
+Code words wait in a ring of 512 words, each with the 7 check bits of the SECDED code (see SECDED code). After reset the first code word goes to ring address 0, and the code words of every tile that is not dropped follow in order, wrapping from 511 to 0. The words of a dropped tile are overwritten by the next tile, which starts at the dropped tile's first address. Data bits 31:0 of a ring word sit in the ring's 32-bit macro and check bits 6:0 in bits 6:0 of its 8-bit macro at the same address, with bit 7 written as zero.
 
 Every code word is corrected as its packet is sent. A single-bit error counts in RING_CORRECTED and sets the CORRECTED cause. An uncorrectable word is sent as its stored data bits, counts in RING_UNCORRECTABLE, sets the UNCORRECTABLE cause and poisons the packet.
 
