@@ -54,6 +54,7 @@ module mlg_cmp_host #(
   localparam HOST_FIX_W = 9;
   localparam FIX_W = HOST_FIX_W + PKT_FIX_W + COD_FIX_W;
   localparam FIX_SUM_W = 7;
+  localparam CNT_LOW_W = 16;
   localparam MASK_W = CMP_CHANNELS;
   localparam [MASK_W-1:0] MASK_RESET = 4'hF;
 
@@ -303,7 +304,8 @@ module mlg_cmp_host #(
   mlg_sat_counters #(
       .COUNT(NUM_COUNTERS),
       .INC_W(FIX_SUM_W),
-      .CNT_W(DATA_W)
+      .CNT_W(DATA_W),
+      .LOW_W(CNT_LOW_W)
   ) u_counters (
       .clk    (clk),
       .rst_n  (rst_n),
