@@ -153,15 +153,19 @@ synth:
 # make pnr [PNR_BLOCKS="top .."] [PNR_BUILD=small] takes each block, one at a
 # time, through synthesis, the OpenROAD flow with syn/pnr/config.mk, the
 # report check and the equivalence proof of the routed netlist against the
-# RTL. All blocks use syn/mlg_top.sdc. A block passes only when every step
-# does. mlg_top is laid out whole, by default in the small build, which takes
-# about a quarter of the time of the default build. It does not run in CI.
+# RTL of the build's file list. A block uses its own constraints where
+# PNR_SDC_<block> names them, otherwise syn/mlg_top.sdc. A block passes only
+# when every step does. mlg_top is laid out whole, by default in the small
+# build, which takes about a quarter of the time of the default build. The
+# compressor is laid out with PNR_BUILD=cmp PNR_BLOCKS=mlg_cmp_top. It does
+# not run in CI.
 
 PNR_BUILD ?= small
 PNR_DIR = $(BUILD_DIR)/pnr/$(PNR_BUILD)
 PNR_BLOCKS ?= mlg_top
 PNR_CONFIG := syn/pnr/config.mk
 PNR_SDC := syn/mlg_top.sdc
+PNR_SDC_mlg_cmp_top := syn/mlg_cmp_top.sdc
 PNR_RESULTS_LIST := $(PNR_BLOCKS:%=$(PNR_DIR)/%.result)
 
 pnr:
@@ -182,15 +186,15 @@ $(PNR_DIR)/%.result: FORCE
 	rm -rf $$work; mkdir -p $$work/synth; \
 	( \
 	  start=$$SECONDS; \
-	  $(call SYNTH_CMD,$*,rtl/build_$(PNR_BUILD).f,$(PNR_SDC),$$prefix) > $$prefix.log 2>&1 \
+	  $(call SYNTH_CMD,$*,rtl/build_$(PNR_BUILD).f,$(or $(PNR_SDC_$*),$(PNR_SDC)),$$prefix) > $$prefix.log 2>&1 \
 	    || { echo "FAIL $*: synthesis stopped"; exit 1; }; \
 	  $(call SYNTH_CHECK,$*,$$prefix) | sed 's/^/synthesis estimate: /'; \
 	  macros=$$(grep -o 'RM_IHPSG13_[A-Za-z0-9_]*' $$prefix.v | sort -u | tr '\n' ' '); \
-	  $(call EQUIV_REF,$*,$(RTL_LIST),$$($(call SYNTH_PARAMETERS,$$prefix)),$$macros,$$work/equivalence) \
+	  $(call EQUIV_REF,$*,rtl/build_$(PNR_BUILD).f,$$($(call SYNTH_PARAMETERS,$$prefix)),$$macros,$$work/equivalence) \
 	    || { echo "FAIL $*: no reference for the equivalence check"; exit 1; }; \
 	  echo "synthesis took $$((SECONDS - start)) s, macros: $$macros"; \
 	  start=$$SECONDS; \
-	  $(call PNR_CMD,$*,$$prefix.v,$$macros,$$work,$(PNR_CONFIG),$(PNR_SDC)) \
+	  $(call PNR_CMD,$*,$$prefix.v,$$macros,$$work,$(PNR_CONFIG),$(or $(PNR_SDC_$*),$(PNR_SDC))) \
 	    || { echo "FAIL $*: the layout flow stopped"; exit 1; }; \
 	  echo "layout took $$((SECONDS - start)) s"; \
 	  $(PYTHON) syn/pnr/check_reports.py --top $* $(call PNR_REPORTS,$$work,$*) || exit 1; \

@@ -9,7 +9,9 @@ PNR_SRAM_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
 export PLATFORM = ihp-sg13g2
 export DESIGN_NICKNAME = $(DESIGN_NAME)
 export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
-export SDC_FILE = $(abspath $(PNR_CONFIG_DIR)/../mlg_top.sdc)
+# Constraints: the detector's unless the block has its own
+PNR_SDC_mlg_cmp_top = mlg_cmp_top.sdc
+export SDC_FILE = $(abspath $(PNR_CONFIG_DIR)/../$(or $(PNR_SDC_$(DESIGN_NAME)),mlg_top.sdc))
 
 # Corners
 export CORNERS = slow fast
