@@ -31,7 +31,7 @@ EQUIV_WALL ?= 3600
 # $(call EQUIV_REF_CMD,top,file list,parameters,libraries,reference): write
 # the RTL as the checker's reference, with the macros as boxes
 EQUIV_REF_CMD = $(SYNTH) ref --top $(1) $$(printf -- '--lib %s ' $(4)) $(SYNTH_DEFINES) \
-	$$(printf -- '-G %s ' $(3)) --findings $(5).findings -o $(5) -f $(2)
+	$$(for parameter in $(3); do printf -- '-G %s ' $$parameter; done) --findings $(5).findings -o $(5) -f $(2)
 # $(call EQUIV_JOB,top,libraries,clocks): the job file. The checker refuses
 # inputs in its working folder, so both designs lie in in/ below it.
 EQUIV_JOB = printf '%s\n' "input_paths:" \
