@@ -231,6 +231,8 @@ module mlg_cmp_form (
   wire [1:0] frm_seq_windows = frm_seq_len[7:6] + {1'b0, |frm_seq_len[5:0]};
   wire [FS_LEN_W-1:0] frm_seq_left = frm_seq_len - {1'b0, frm_index_q, 6'd0};
   wire [LEN_W-1:0] frm_seq_piece_len = (frm_seq_left >= FULL_SPAN) ? FULL_LEN : frm_seq_left[LEN_W-1:0];
+  wire frm_seq_last = frm_index_q == frm_seq_windows - 1'b1;
+  wire [WINDOW_INDEX_W-1:0] frm_seq_align = -frm_seq_len[WINDOW_INDEX_W-1:0];
 
   // Window of the sequence, first bit in bit 63
   reg [WINDOW_W-1:0] frm_window;
@@ -285,6 +287,8 @@ module mlg_cmp_form (
   wire [FS_LEN_W-1:0] frm_tail_bits = frm_is_nc ? RAW_TAIL_BITS : {1'b0, frm_k, 4'b0000};
   wire [FS_LEN_W-1:0] frm_tail_left = frm_tail_bits - {1'b0, frm_index_q, 6'd0};
   wire [LEN_W-1:0] frm_tail_piece_len = (frm_tail_left >= FULL_SPAN) ? FULL_LEN : frm_tail_left[LEN_W-1:0];
+  wire frm_tail_last = frm_index_q == frm_tail_pieces - 1'b1;
+  wire [WINDOW_INDEX_W-1:0] frm_tail_align = -frm_tail_bits[WINDOW_INDEX_W-1:0];
 
   // Head: zero-block run code, then the option ID, then for no compression the first values
   wire frm_has_run = frm_run_q != {RUN_W{1'b0}};
@@ -298,10 +302,16 @@ module mlg_cmp_form (
       frm_code_head;
   wire [LEN_W-1:0] frm_head_len = frm_code_head_len + (frm_raw_head ? HEAD_RAW_LEN : {LEN_W{1'b0}});
 
-  // Next item
+  // Next item. The reference and the head are LSB aligned already. A window
+  // of the sequence or tail is shifted down only for its last piece, by the
+  // low bits of its length's negation, so the shift does not wait for the
+  // piece length.
   reg frm_item_piece;
   reg frm_item_last;
+  reg frm_item_direct;
+  reg [CMP_PIECE_W-1:0] frm_item_data;
   reg [WINDOW_W-1:0] frm_item_window;
+  reg [WINDOW_INDEX_W-1:0] frm_item_align;
   reg [LEN_W-1:0] frm_item_len;
   reg [STEP_W-1:0] frm_step_next;
   reg [1:0] frm_index_next;
@@ -309,30 +319,35 @@ module mlg_cmp_form (
   always @(*) begin
     frm_item_piece  = 1'b0;
     frm_item_last   = 1'b0;
+    frm_item_direct = 1'b1;
+    frm_item_data   = {CMP_PIECE_W{1'b0}};
     frm_item_window = {WINDOW_W{1'b0}};
+    frm_item_align  = {WINDOW_INDEX_W{1'b0}};
     frm_item_len    = {LEN_W{1'b0}};
     frm_step_next   = frm_step_q;
     frm_index_next  = frm_index_q;
     case (frm_step_q)
       STEP_REF: begin
-        frm_item_piece  = 1'b1;
-        frm_item_window = {frm_ref_q, {(WINDOW_W - CMP_PIX_W) {1'b0}}};
-        frm_item_len    = REF_LEN;
-        frm_step_next   = STEP_HEAD;
+        frm_item_piece = 1'b1;
+        frm_item_data  = {{(CMP_PIECE_W - CMP_PIX_W) {1'b0}}, frm_ref_q};
+        frm_item_len   = REF_LEN;
+        frm_step_next  = STEP_HEAD;
       end
       STEP_HEAD: begin
-        frm_item_piece  = 1'b1;
-        frm_item_window = frm_head_data << (WINDOW_W[LEN_W-1:0] - frm_head_len);
-        frm_item_len    = frm_head_len;
-        frm_item_last   = ~frm_block_q;
-        frm_step_next   = frm_is_nc ? STEP_TAIL : STEP_SEQUENCE;
+        frm_item_piece = 1'b1;
+        frm_item_data  = frm_head_data;
+        frm_item_len   = frm_head_len;
+        frm_item_last  = ~frm_block_q;
+        frm_step_next  = frm_is_nc ? STEP_TAIL : STEP_SEQUENCE;
       end
       STEP_SEQUENCE: begin
         if (frm_phase_q == PHASE_READY) begin
           frm_item_piece  = 1'b1;
+          frm_item_direct = 1'b0;
           frm_item_window = frm_window;
           frm_item_len    = frm_seq_piece_len;
-          if (frm_index_q == frm_seq_windows - 1'b1) begin
+          if (frm_seq_last) begin
+            frm_item_align = frm_seq_align;
             frm_item_last  = frm_tail_pieces == 2'd0;
             frm_step_next  = STEP_TAIL;
             frm_index_next = 2'd0;
@@ -343,9 +358,11 @@ module mlg_cmp_form (
       end
       STEP_TAIL: begin
         frm_item_piece  = 1'b1;
+        frm_item_direct = 1'b0;
         frm_item_window = frm_tail_window;
+        frm_item_align  = frm_tail_last ? frm_tail_align : {WINDOW_INDEX_W{1'b0}};
         frm_item_len    = frm_tail_piece_len;
-        frm_item_last   = frm_index_q == frm_tail_pieces - 1'b1;
+        frm_item_last   = frm_tail_last;
         frm_index_next  = frm_index_q + 1'b1;
       end
       default: begin
@@ -425,7 +442,7 @@ module mlg_cmp_form (
   end
 
   // Output register; a piece leaves LSB aligned
-  wire [LEN_W-1:0] frm_align = WINDOW_W[LEN_W-1:0] - frm_item_len;
+  wire [CMP_PIECE_W-1:0] frm_item_aligned = frm_item_direct ? frm_item_data : frm_item_window >> frm_item_align;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -437,7 +454,7 @@ module mlg_cmp_form (
       frm_end_poison_q  <= 1'b0;
     end else if (frm_load_ok) begin
       frm_piece_valid_q <= frm_advance & frm_item_piece;
-      frm_piece_data_q  <= frm_item_window >> frm_align;
+      frm_piece_data_q  <= frm_item_aligned;
       frm_piece_len_q   <= frm_item_len;
       frm_end_valid_q   <= frm_advance & frm_item_last & frm_end_q;
       frm_end_drop_q    <= frm_drop_q;
