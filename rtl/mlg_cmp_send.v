@@ -413,6 +413,22 @@ module mlg_cmp_send (
   wire pkt_load_first = pkt_fifo_pop & (pkt_head_kind == KIND_FIRST);
   wire [CMP_SEQ_W-1:0] pkt_seq_q[0:CMP_CHANNELS-1];
 
+  // The count advances one cycle after its first word is loaded, which keeps
+  // pkt_tready off the count's write enables. The channel's next first word
+  // comes a whole packet later.
+  reg [CMP_CHANNELS-1:0] pkt_seq_step_r;
+  integer step;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pkt_seq_step_r <= {CMP_CHANNELS{1'b0}};
+    end else begin
+      for (step = 0; step < CMP_CHANNELS; step = step + 1) begin
+        pkt_seq_step_r[step] <= pkt_load_first & (pkt_head_channel == step[CMP_CHANNEL_W-1:0]);
+      end
+    end
+  end
+
   genvar channel;
   generate
     for (channel = 0; channel < CMP_CHANNELS; channel = channel + 1) begin : g_seq
@@ -422,7 +438,7 @@ module mlg_cmp_send (
       ) u_seq (
           .clk        (clk),
           .rst_n      (rst_n),
-          .tmr_wr_en  (pkt_load_first & (pkt_head_channel == channel)),
+          .tmr_wr_en  (pkt_seq_step_r[channel]),
           .tmr_wr_data(pkt_seq_q[channel] + 1'b1),
           .tmr_q      (pkt_seq_q[channel]),
           .tmr_fix    (pkt_send_tmr_fix[FIX_SEQ0+channel])
