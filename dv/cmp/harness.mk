@@ -22,7 +22,7 @@ CMP_MODEL_SOURCES := dv/cmp/model/cmp_coding.cpp dv/cmp/model/cmp_content.cpp dv
   dv/cmp/model/cmp_wrapper_cells.cpp dv/model/wrapper_model.cpp
 CMP_MODEL_HEADERS := $(wildcard dv/cmp/model/*.h) dv/model/wrapper_model.h
 # The independent decoder joins the build once it is there
-CMP_DECODER_SOURCES := $(wildcard dv/cmp/decoder/*.cpp)
+CMP_DECODER_SOURCES := $(filter-out %_selftest.cpp,$(wildcard dv/cmp/decoder/*.cpp))
 CMP_DECODER_HEADERS := $(wildcard dv/cmp/decoder/*.h)
 CMP_HARNESS_SOURCES := $(wildcard dv/cmp/harness/*.cpp) dv/harness/wrapper_port.cpp dv/harness/tmr_access.cpp \
   $(CMP_DECODER_SOURCES)
