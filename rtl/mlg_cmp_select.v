@@ -35,8 +35,8 @@ module mlg_cmp_select (
     reg [COST_W-1:0] own;
     reg [COST_W-1:0] rival;
     begin
+      first_lowest = {GROUP_W{1'b1}};
       for (mine = 0; mine < GROUP_W; mine = mine + 1) begin
-        first_lowest[mine] = 1'b1;
         own = costs[mine*COST_W+:COST_W];
         for (other = 0; other < GROUP_W; other = other + 1) begin
           rival = costs[other*COST_W+:COST_W];
