@@ -1530,7 +1530,7 @@ Each admitted tile whose last beat is accepted becomes one CCSDS Space Packet of
    * - 4N + 16 to 4N + 19
      - Error control word: 16 zero bits, then the CRC-16 of bytes 0 to 4N + 15 as they are sent
 
-CRC-16 here is the CCITT polynomial x^16 + x^12 + x^5 + 1, with the register set to 0xFFFF, bits taken MSB first, and no final inversion (the check value of the ASCII string "123456789" is 0x29B1). The raw-pixel CRC runs over the 256 pixels in raster order, each as two bytes with the high byte first (bits 15:12 zero), and is computed at the input before any processing, so the ground can check every decoded tile end to end. The sequence count of channel c counts the packets of channel c sent before this one since reset, modulo 16,384. The APID is the value that APIDc holds in the cycle before the edge at which the packet's first word is first presented at the port, so a write that completes at that edge applies to the next packet. The sequence count advances at the same edge.
+CRC-16 here is the CCITT polynomial x^16 + x^12 + x^5 + 1, with the register set to 0xFFFF, bits taken MSB first, and no final inversion (the check value of the ASCII string "123456789" is 0x29B1). The raw-pixel CRC runs over the 256 pixels in raster order, each as two bytes with the high byte first (bits 15:12 zero), and is computed at the input before any processing, so the ground can check every decoded tile end to end. The sequence count of channel c counts the packets of channel c sent before this one since reset, modulo 16,384. The APID is the value that APIDc holds in the cycle before the edge at which the packet's first word is first presented at the port, so a write that completes at that edge applies to the next packet. The sequence count of the channel advances for the next packet at that edge, and SEQ_COUNTc shows it within four cycles.
 
 ``pkt_tuser`` is high on the first word of every packet and ``pkt_tlast`` on its last word. Once a packet's first word is valid, ``pkt_tvalid`` stays high until the packet's last word is accepted, so a packet is sent in one burst that is never cut short outside reset (at the pins, W_SAFE can still hold it). Between packets ``pkt_tvalid`` can stay low for some cycles. A packet's first word is presented no later than 40 cycles after the edge at which its tile's last beat is accepted, when the output is idle at that edge and ``pkt_tready`` is high.
 
