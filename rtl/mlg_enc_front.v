@@ -3,8 +3,9 @@
 // sums and keeps the two previous block rows, so every odd line delivers a
 // block-sum column to conv1. The conv1 bits are pooled by OR, first across
 // column pairs and then across conv rows through a pending store by tile
-// column, and each finished pooled row and each tile's sums word is written
-// to the pooled map.
+// column, which also keeps the running sums and is read and rewritten once
+// at every tile end. Each finished pooled row and each tile's sums word is
+// written to the pooled map.
 module mlg_enc_front #(
     parameter NUM_CHANNELS = 4,
     parameter BANK_DEPTH   = 4096
@@ -52,12 +53,11 @@ module mlg_enc_front #(
   localparam SEGMENT_SUM_W = PIX_W + PIX_IN_TILE_W;
   localparam SEGMENT_SAT_W = PIX_IN_TILE_W + 1;
 
-  // Pending stores: pooled bits and parity, and the sums word without its zero bits
+  // Pending store fields: pooled bits and parity, and the sums word without its zero bits
   localparam POOL_PENDING_W = POOL_ROW_W + 1;
   localparam SUMS_PENDING_W = SUMS_PARITY_BIT + 1;
-  localparam PENDING_DEPTH = MAX_WIDTH_PIX / TILE_SIZE;
 
-  // Pair events from the line memory to the pending stores
+  // Pair events from the line memory to the pending store
   localparam EVENT_PAIR_LSB = 0;
   localparam EVENT_TILE_LSB = EVENT_PAIR_LSB + PAIR_IN_TILE_W;
   localparam EVENT_LINE_LSB = EVENT_TILE_LSB + TILE_COORD_W;
@@ -170,14 +170,15 @@ module mlg_enc_front #(
   reg  [        EVENT_W-1:0] fe_event_s10;
   reg  [        EVENT_W-1:0] fe_event_s11;
 
+  // Stage 9: pending store read
+  wire                       fe_tile_end_s9;
+  wire                       fe_pend_rd_s9;
+  wire [ PENDING_WORD_W-1:0] fe_pend_rdata;
+
   // Stage 10: conv1 bits and horizontal OR
   wire                       fe_bits_valid_s10;
   wire [  CONV1_FILTERS-1:0] fe_bits_s10;
   wire [ PAIR_IN_TILE_W-1:0] fe_pair_in_tile_s10;
-  wire                       fe_tile_end_s10;
-  wire [         LINE_W-1:0] fe_line_s10;
-  wire                       fe_pool_rd_s10;
-  wire                       fe_sums_rd_s10;
   reg  [  CONV1_FILTERS-1:0] fe_even_bits_r;
   reg  [     POOL_ROW_W-1:0] fe_pool_row_r;
 
@@ -189,10 +190,11 @@ module mlg_enc_front #(
   wire                       fe_tag_s11;
   wire                       fe_pool_store_s11;
   wire                       fe_pool_out_s11;
-  wire [ POOL_PENDING_W-1:0] fe_pool_rdata;
+  reg  [ PENDING_WORD_W-1:0] fe_pend_q;
+  wire [ POOL_PENDING_W-1:0] fe_pend_pool_s11;
   wire                       fe_pool_error_s11;
   wire [     POOL_ROW_W-1:0] fe_pooled_s11;
-  wire [ SUMS_PENDING_W-1:0] fe_sums_rdata;
+  wire [ SUMS_PENDING_W-1:0] fe_pend_sums_s11;
   wire                       fe_sums_error_s11;
   wire [      TILESUM_W-1:0] fe_base_sum_s11;
   wire [    SAT_COUNT_W-1:0] fe_base_sat_s11;
@@ -202,10 +204,9 @@ module mlg_enc_front #(
   wire                       fe_invalid_s11;
   wire [SUMS_PARITY_BIT-1:0] fe_sums_field_s11;
 
-  // Stage 12: pending store writes and the held sums word
-  reg                        fe_pool_wr_s12;
+  // Stage 12: pending store write and the held sums word
+  reg                        fe_pend_wr_s12;
   reg  [ POOL_PENDING_W-1:0] fe_pool_data_s12;
-  reg                        fe_sums_wr_s12;
   reg                        fe_sums_out_s12;
   reg  [ SUMS_PENDING_W-1:0] fe_sums_data_s12;
   reg  [   TILE_COORD_W-1:0] fe_tile_s12;
@@ -408,6 +409,17 @@ module mlg_enc_front #(
     fe_event_s11 <= fe_event_s10;
   end
 
+  // Pending read two cycles ahead of the tile's last pair. The macro's read
+  // data arrives late in the cycle, so it goes straight into fe_pend_q and
+  // stage 11 works from that register.
+  assign fe_tile_end_s9 = fe_event_valid_s9 &
+      (fe_event_s9[EVENT_PAIR_LSB+:PAIR_IN_TILE_W] == LAST_PAIR);
+  assign fe_pend_rd_s9 = fe_tile_end_s9;
+
+  always @(posedge clk) begin
+    fe_pend_q <= fe_pend_rdata;
+  end
+
   // Horizontal OR over conv column pairs, collected into the tile's pooled row
   assign fe_pair_in_tile_s10 = fe_event_s10[EVENT_PAIR_LSB+:PAIR_IN_TILE_W];
 
@@ -431,13 +443,6 @@ module mlg_enc_front #(
     end
   endgenerate
 
-  // Pending reads one cycle ahead of the tile's last pair
-  assign fe_tile_end_s10 = fe_event_valid_s10 & (fe_pair_in_tile_s10 == LAST_PAIR);
-  assign fe_line_s10 = fe_event_s10[EVENT_LINE_LSB+:LINE_W];
-  assign fe_pool_rd_s10 = fe_tile_end_s10 & fe_line_s10[0] & fe_line_s10[1] &
-      (fe_line_s10[LINE_W-1:1] > FIRST_CONV_ROW);
-  assign fe_sums_rd_s10 = fe_tile_end_s10 & (fe_line_s10 != FIRST_LINE);
-
   // Tile end: conv rows 0, 2 and 4 park their pooled bits, conv rows 1, 3
   // and 5 finish pooled row 0, 1 or 2, and every line adds its segment to
   // the running sums
@@ -452,15 +457,17 @@ module mlg_enc_front #(
   assign fe_pool_out_s11 = fe_tile_end_s11 & fe_line_s11[0] & fe_block_row_s11[0] &
       (fe_block_row_s11 > FIRST_CONV_ROW);
 
-  assign fe_pool_error_s11 = fe_pool_out_s11 & (^{fe_pool_rdata, fe_tag_s11});
-  assign fe_pooled_s11 = fe_pool_row_r | fe_pool_rdata[POOL_ROW_W-1:0];
+  assign fe_pend_pool_s11 = fe_pend_q[PENDING_POOL_LSB+:POOL_PENDING_W];
+  assign fe_pend_sums_s11 = fe_pend_q[PENDING_SUMS_LSB+:SUMS_PENDING_W];
+  assign fe_pool_error_s11 = fe_pool_out_s11 & (^{fe_pend_pool_s11, fe_tag_s11});
+  assign fe_pooled_s11 = fe_pool_row_r | fe_pend_pool_s11[POOL_ROW_W-1:0];
 
-  assign fe_sums_error_s11 = (fe_line_s11 != FIRST_LINE) & (^{fe_sums_rdata, fe_tag_s11});
+  assign fe_sums_error_s11 = (fe_line_s11 != FIRST_LINE) & (^{fe_pend_sums_s11, fe_tag_s11});
   assign fe_base_sum_s11 = (fe_line_s11 == FIRST_LINE) ? {TILESUM_W{1'b0}} :
-      fe_sums_rdata[SUMS_TILE_LSB+:TILESUM_W];
+      fe_pend_sums_s11[SUMS_TILE_LSB+:TILESUM_W];
   assign fe_base_sat_s11 = (fe_line_s11 == FIRST_LINE) ? {SAT_COUNT_W{1'b0}} :
-      fe_sums_rdata[SUMS_SAT_LSB+:SAT_COUNT_W];
-  assign fe_base_invalid_s11 = (fe_line_s11 != FIRST_LINE) & fe_sums_rdata[SUMS_INVALID_BIT];
+      fe_pend_sums_s11[SUMS_SAT_LSB+:SAT_COUNT_W];
+  assign fe_base_invalid_s11 = (fe_line_s11 != FIRST_LINE) & fe_pend_sums_s11[SUMS_INVALID_BIT];
   assign fe_tile_sum_s11 = fe_base_sum_s11 + {{(TILESUM_W - SEGMENT_SUM_W) {1'b0}}, fe_hold_sum_r};
   assign fe_tile_sat_s11 = fe_base_sat_s11 + {{(SAT_COUNT_W - SEGMENT_SAT_W) {1'b0}}, fe_hold_sat_r};
   assign fe_invalid_s11 = fe_base_invalid_s11 | fe_sums_error_s11 | fe_pool_error_s11 |
@@ -472,53 +479,40 @@ module mlg_enc_front #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fe_hold_valid_r <= 1'b0;
-      fe_pool_wr_s12  <= 1'b0;
-      fe_sums_wr_s12  <= 1'b0;
+      fe_pend_wr_s12  <= 1'b0;
       fe_sums_out_s12 <= 1'b0;
     end else if (!cfg_enable) begin
       fe_hold_valid_r <= 1'b0;
-      fe_pool_wr_s12  <= 1'b0;
-      fe_sums_wr_s12  <= 1'b0;
+      fe_pend_wr_s12  <= 1'b0;
       fe_sums_out_s12 <= 1'b0;
     end else begin
       fe_hold_valid_r <= fe_hold_take | (fe_hold_valid_r & ~fe_tile_end_s11);
-      fe_pool_wr_s12  <= fe_pool_store_s11;
-      fe_sums_wr_s12  <= fe_tile_end_s11 & (fe_line_s11 != LAST_LINE);
+      fe_pend_wr_s12  <= fe_tile_end_s11 & (fe_line_s11 != LAST_LINE);
       fe_sums_out_s12 <= fe_tile_end_s11 & (fe_line_s11 == LAST_LINE);
     end
   end
 
+  // The whole word is rewritten, so a line that parks no pooled bits writes
+  // back the ones it read.
   always @(posedge clk) begin
-    fe_pool_data_s12 <= {^{fe_pool_row_r, fe_tag_s11}, fe_pool_row_r};
+    fe_pool_data_s12 <= fe_pool_store_s11 ? {^{fe_pool_row_r, fe_tag_s11}, fe_pool_row_r} : fe_pend_pool_s11;
     fe_sums_data_s12 <= {^{fe_sums_field_s11, fe_tag_s11}, fe_sums_field_s11};
     fe_tile_s12 <= fe_tile_s11;
   end
 
-  // Pending stores by tile column
+  // Pending store by tile column. Tile ends are at least 16 cycles apart, so
+  // a read in stage 9 never meets a write in stage 12.
   mlg_ram_1p #(
       .DEPTH (PENDING_DEPTH),
-      .WIDTH (POOL_PENDING_W),
+      .WIDTH (PENDING_WORD_W),
       .ADDR_W(TILE_COORD_W)
-  ) u_pool_ram (
+  ) u_pend_ram (
       .clk      (clk),
-      .ram_ce   (fe_pool_rd_s10 | fe_pool_wr_s12),
-      .ram_we   (fe_pool_wr_s12),
-      .ram_addr (fe_pool_wr_s12 ? fe_tile_s12 : fe_event_s10[EVENT_TILE_LSB+:TILE_COORD_W]),
-      .ram_wdata(fe_pool_data_s12),
-      .ram_rdata(fe_pool_rdata)
-  );
-
-  mlg_ram_1p #(
-      .DEPTH (PENDING_DEPTH),
-      .WIDTH (SUMS_PENDING_W),
-      .ADDR_W(TILE_COORD_W)
-  ) u_sums_ram (
-      .clk      (clk),
-      .ram_ce   (fe_sums_rd_s10 | fe_sums_wr_s12),
-      .ram_we   (fe_sums_wr_s12),
-      .ram_addr (fe_sums_wr_s12 ? fe_tile_s12 : fe_event_s10[EVENT_TILE_LSB+:TILE_COORD_W]),
-      .ram_wdata(fe_sums_data_s12),
-      .ram_rdata(fe_sums_rdata)
+      .ram_ce   (fe_pend_rd_s9 | fe_pend_wr_s12),
+      .ram_we   (fe_pend_wr_s12),
+      .ram_addr (fe_pend_wr_s12 ? fe_tile_s12 : fe_event_s9[EVENT_TILE_LSB+:TILE_COORD_W]),
+      .ram_wdata({fe_sums_data_s12, fe_pool_data_s12}),
+      .ram_rdata(fe_pend_rdata)
   );
 
   // Map writes: a finished pooled row after stage 11, the last line's sums
@@ -552,7 +546,6 @@ module mlg_enc_front #(
 
   assign fe_busy = fe_valid_s2 | fe_valid_s3 | fe_valid_s4 | fe_wr_valid_s5 | fe_event_valid_s5 |
       fe_event_valid_s6 | fe_event_valid_s7 | fe_event_valid_s8 | fe_event_valid_s9 | fe_event_valid_s10 |
-      fe_event_valid_s11 | fe_hold_valid_r | fe_pool_wr_s12 | fe_sums_wr_s12 | fe_sums_out_s12 |
-      fe_map_wr_valid_r;
+      fe_event_valid_s11 | fe_hold_valid_r | fe_pend_wr_s12 | fe_sums_out_s12 | fe_map_wr_valid_r;
 
 endmodule

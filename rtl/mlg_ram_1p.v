@@ -184,6 +184,38 @@ module mlg_ram_1p #(
       );
 
       assign ram_rdata = ram_macro_rdata[WIDTH-1:0];
+    end else if (DEPTH == 64 && WIDTH > 64 && WIDTH <= 128 && ADDR_W == 6) begin : g_64x128
+      localparam MACRO_W = 64;
+      localparam SLICES = 2;
+      localparam PAD_W = SLICES * MACRO_W;
+      wire [PAD_W-1:0] ram_pad_wdata = {{(PAD_W - WIDTH) {1'b0}}, ram_wdata};
+      wire [PAD_W-1:0] ram_pad_rdata;
+
+      // Two macros side by side, unused columns written as zero
+      genvar slice;
+      for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_slice
+        RM_IHPSG13_1P_64x64_c2_bm_bist u_macro (
+            .A_CLK      (clk),
+            .A_MEN      (ram_ce),
+            .A_WEN      (ram_write),
+            .A_REN      (ram_read),
+            .A_ADDR     (ram_addr),
+            .A_DIN      (ram_pad_wdata[slice*MACRO_W+:MACRO_W]),
+            .A_DLY      (1'b1),
+            .A_DOUT     (ram_pad_rdata[slice*MACRO_W+:MACRO_W]),
+            .A_BM       ({MACRO_W{1'b1}}),
+            .A_BIST_CLK (1'b0),
+            .A_BIST_EN  (1'b0),
+            .A_BIST_MEN (1'b0),
+            .A_BIST_WEN (1'b0),
+            .A_BIST_REN (1'b0),
+            .A_BIST_ADDR({ADDR_W{1'b0}}),
+            .A_BIST_DIN ({MACRO_W{1'b0}}),
+            .A_BIST_BM  ({MACRO_W{1'b0}})
+        );
+      end
+
+      assign ram_rdata = ram_pad_rdata[WIDTH-1:0];
     end else if (DEPTH == 64 && WIDTH > 128 && WIDTH <= 192 && ADDR_W == 6) begin : g_64x192
       localparam MACRO_W = 64;
       localparam SLICES = 3;

@@ -23,12 +23,10 @@ module mlg_enc_front_chk #(
     input logic                      fe_event_valid_s10,
     input logic [       EVENT_W-1:0] fe_event_s10,
     input logic                      fe_bits_valid_s10,
-    input logic                      fe_tile_end_s10,
+    input logic                      fe_tile_end_s9,
     input logic                      fe_tile_end_s11,
-    input logic                      fe_pool_rd_s10,
-    input logic                      fe_sums_rd_s10,
-    input logic                      fe_pool_wr_s12,
-    input logic                      fe_sums_wr_s12,
+    input logic                      fe_pend_rd_s9,
+    input logic                      fe_pend_wr_s12,
     input logic                      fe_pool_out_s11,
     input logic                      fe_sums_out_s12,
     input logic                      fe_map_wr_valid,
@@ -81,17 +79,13 @@ module mlg_enc_front_chk #(
   assert property (fe_bits_valid_s10 == check_window_s10)
   else $error("conv1 bits out of step with the pair events");
 
-  // Pending stores: a read and a write never share the port
-  a_pool_port :
-  assert property (!(fe_pool_rd_s10 && fe_pool_wr_s12))
-  else $error("pending pooled bits read and written in one cycle");
-
-  a_sums_port :
-  assert property (!(fe_sums_rd_s10 && fe_sums_wr_s12))
-  else $error("pending sums read and written in one cycle");
+  // Pending store: a read and a write never share the port
+  a_pend_port :
+  assert property (!(fe_pend_rd_s9 && fe_pend_wr_s12))
+  else $error("pending store read and written in one cycle");
 
   a_tile_end_gap :
-  assert property (fe_tile_end_s10 |-> !fe_tile_end_s11)
+  assert property (fe_tile_end_s9 |=> !fe_tile_end_s9)
   else $error("two tile ends in consecutive cycles");
 
   // One map write per cycle, the sums word with its high bits zero
@@ -181,12 +175,10 @@ bind mlg_enc_front mlg_enc_front_chk #(
     .fe_event_valid_s10(fe_event_valid_s10),
     .fe_event_s10      (fe_event_s10),
     .fe_bits_valid_s10 (fe_bits_valid_s10),
-    .fe_tile_end_s10   (fe_tile_end_s10),
+    .fe_tile_end_s9    (fe_tile_end_s9),
     .fe_tile_end_s11   (fe_tile_end_s11),
-    .fe_pool_rd_s10    (fe_pool_rd_s10),
-    .fe_sums_rd_s10    (fe_sums_rd_s10),
-    .fe_pool_wr_s12    (fe_pool_wr_s12),
-    .fe_sums_wr_s12    (fe_sums_wr_s12),
+    .fe_pend_rd_s9     (fe_pend_rd_s9),
+    .fe_pend_wr_s12    (fe_pend_wr_s12),
     .fe_pool_out_s11   (fe_pool_out_s11),
     .fe_sums_out_s12   (fe_sums_out_s12),
     .fe_map_wr_valid   (fe_map_wr_valid),

@@ -67,6 +67,13 @@ localparam SUMS_SAT_LSB = TILESUM_W;
 localparam SUMS_INVALID_BIT = SUMS_SAT_LSB + SAT_COUNT_W;
 localparam SUMS_PARITY_BIT = SUMS_INVALID_BIT + 1;
 
+// Pending store word by tile column: the pooled bits of the last even conv
+// row and their parity, then the running sums word and its parity
+localparam PENDING_POOL_LSB = 0;
+localparam PENDING_SUMS_LSB = POOL_ROW_W + 1;
+localparam PENDING_WORD_W = PENDING_SUMS_LSB + SUMS_PARITY_BIT + 1;
+localparam PENDING_DEPTH = MAX_WIDTH_PIX / TILE_SIZE;
+
 // Encoder timing
 localparam ENC_FRONT_DELAY = 16;
 localparam CONV2_MAX_CYCLES = 80;

@@ -347,8 +347,7 @@ module tb;
   task automatic scramble_memories();
     for (int a = 0; a < LINE_DEPTH; a++) u_front.u_line_ram.mem[a] = {$urandom, $urandom};
     for (int a = 0; a < TILES_MAX; a++) begin
-      u_front.u_pool_ram.mem[a] = {$urandom, $urandom};
-      u_front.u_sums_ram.mem[a] = $urandom;
+      u_front.u_pend_ram.mem[a] = {$urandom, $urandom, $urandom};
       for (int w = 0; w < MAP_WORDS_PER_TILE; w++) begin
         u_maps.u_map_ram.mem[{
           enc_acc_half, a[TILE_COORD_W-1:0], w[MAP_WORD_SEL_W-1:0]
@@ -420,9 +419,11 @@ module tb;
     if (upset_kind == UPSET_NONE || line != upset_line || x != upset_x) return;
     case (upset_kind)
       UPSET_SUMS:
-      u_front.u_sums_ram.mem[upset_index][upset_bit] = ~u_front.u_sums_ram.mem[upset_index][upset_bit];
+      u_front.u_pend_ram.mem[upset_index][PENDING_SUMS_LSB+upset_bit] =
+          ~u_front.u_pend_ram.mem[upset_index][PENDING_SUMS_LSB+upset_bit];
       UPSET_POOL:
-      u_front.u_pool_ram.mem[upset_index][upset_bit] = ~u_front.u_pool_ram.mem[upset_index][upset_bit];
+      u_front.u_pend_ram.mem[upset_index][PENDING_POOL_LSB+upset_bit] =
+          ~u_front.u_pend_ram.mem[upset_index][PENDING_POOL_LSB+upset_bit];
       default:
       u_front.u_line_ram.mem[upset_index][upset_bit] = ~u_front.u_line_ram.mem[upset_index][upset_bit];
     endcase
@@ -480,6 +481,7 @@ module tb;
 
   task automatic check_row(input int tiles, input bit v, input longint pix_cyc);
     logic [MAP_WORD_W-1:0] seen;
+    logic [PENDING_WORD_W-1:0] pending;
     bit busy[ENC_FRONT_DELAY+1];
     bit wrote[ENC_FRONT_DELAY+1];
     int last;
@@ -530,19 +532,20 @@ module tb;
                  ));
           end
         end
-        if (u_front.u_pool_ram.mem[u] !== check_pending_pool[u]) begin
+        pending = u_front.u_pend_ram.mem[u];
+        if (pending[PENDING_POOL_LSB+:POOL_ROW_W+1] !== check_pending_pool[u]) begin
           fail($sformatf(
                "pending pooled bits of tile %0d: seen %h, expected %h",
                u,
-               u_front.u_pool_ram.mem[u],
+               pending[PENDING_POOL_LSB+:POOL_ROW_W+1],
                check_pending_pool[u]
                ));
         end
-        if (u_front.u_sums_ram.mem[u] !== check_pending_sums[u]) begin
+        if (pending[PENDING_SUMS_LSB+:SUMS_PARITY_BIT+1] !== check_pending_sums[u]) begin
           fail($sformatf(
                "pending sums of tile %0d: seen %h, expected %h",
                u,
-               u_front.u_sums_ram.mem[u],
+               pending[PENDING_SUMS_LSB+:SUMS_PARITY_BIT+1],
                check_pending_sums[u]
                ));
         end
