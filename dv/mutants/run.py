@@ -107,6 +107,11 @@ def prepare(row, folder):
     for path in sources + [os.path.join(TEST_DIR, row["test"] + ext) for ext in (".f", ".sv")]:
         os.makedirs(os.path.join(folder, os.path.dirname(path)), exist_ok=True)
         shutil.copy2(path, os.path.join(folder, path))
+    # C++ sources find their headers beside them
+    for folder_name in sorted({os.path.dirname(e) for e in sources if e.endswith((".c", ".cc", ".cpp"))}):
+        for name in os.listdir(folder_name):
+            if name.endswith((".h", ".hpp")):
+                shutil.copy2(os.path.join(folder_name, name), os.path.join(folder, folder_name, name))
     for entry in (e for e in entries if e.startswith("+incdir+")):
         for include in entry[len("+incdir+"):].split("+"):
             if include and not os.path.exists(os.path.join(folder, include)):
