@@ -366,6 +366,9 @@ struct Field {
 constexpr Field kPairField = {"even-line pair sum", 0, 13, 13};
 constexpr Field kOlderField = {"older block row", 14, 14, 28};
 constexpr Field kNewerField = {"newer block row", 29, 14, 43};
+// Pending store word, at address u
+constexpr Field kPendingPoolField = {"pooled bits", 0, 48, 48};
+constexpr Field kPendingSumsField = {"running sums", 49, 30, 79};
 // Pooled map words 0 to 2 and the sums word 3, at address {half, tile, word}
 constexpr Field kPooledField = {"pooled row", 0, 48, 48};
 constexpr Field kSumsField = {"sums", 0, 30, 30};
@@ -412,6 +415,8 @@ std::string row_hex(const std::vector<uint32_t>& bits) {
 
 enum class Damage { Flip, Stale, Misplaced };
 
+enum class Store { Line, Pending, Map };
+
 const char* damage_name(Damage d) {
   switch (d) {
     case Damage::Flip:
@@ -425,15 +430,16 @@ const char* damage_name(Damage d) {
 }
 
 struct Upset {
-  bool line_memory = true;
+  Store store = Store::Line;
   Damage damage = Damage::Flip;
   int u = 0;
   int v = 0;
-  int line = 0;     // line memory: an even line of the tile row
+  int line = 0;     // line memory: an even line of the tile row; pending store: any line
   int column = 0;   // line memory: block column j inside the tile
   int word = 0;     // pooled map word
   int other = 0;    // misplaced: the tile column whose field is copied
   bool older = false;
+  bool sums = false;  // pending store: the running sums rather than the pooled bits
   uint64_t when = 0;  // pixels of the frame accepted before the upset, or beyond
   std::string done;
 };
@@ -441,9 +447,9 @@ struct Upset {
 constexpr int kTileW = 16;
 constexpr int kParityWidth = 8;   // tiles per row
 constexpr int kParityHeight = 2;  // tile rows per frame
-// The stream is this far into the even line when the line memory is
-// changed: far past the columns of tiles 0 to 3, whose words were last
-// accessed at least 46 cycles before, and ahead of the next line
+// The stream is this far into a line when the line memory or the pending
+// store is changed: far past the columns of tiles 0 to 3, whose words were
+// last accessed at least 30 cycles before, and ahead of the next line
 constexpr int kLineMemoryAt = 110;
 // A finished row's map is changed this many cycles after its last pixel,
 // before conv2 can start tile 3 (tile 1 leaves 256 cycles after the row is
@@ -452,8 +458,9 @@ constexpr int kMapAt = 120;
 
 }  // namespace
 
-// Channel 0 (128 x 32 frames, two tile rows) has fields of its line memory
-// and of its pooled maps damaged while a tile is formed or waits for conv2:
+// Channel 0 (128 x 32 frames, two tile rows) has fields of its line memory,
+// its pending store and its pooled maps damaged while a tile is formed or
+// waits for conv2:
 // a stored bit flipped, a field written as the previous tile row would have
 // left it (the other tile-row bit in its parity), and a field with its
 // parity for a tile column one bit away, copied from that column's own entry
@@ -470,9 +477,12 @@ HARNESS_TEST(encoder_parity, 1500000) {
   bench.write_ok(kErrEnable, kEncoderCause);
   TmrAccess tmr;
   std::unique_ptr<EncoderRam> line_ram = make_encoder_ram(0, "u_front.u_line_ram");
+  std::unique_ptr<EncoderRam> pending_ram = make_encoder_ram(0, "u_front.u_pend_ram");
   std::unique_ptr<EncoderRam> map_ram = make_encoder_ram(0, "u_maps.u_map_ram");
   bench.require(line_ram->depth() == 512 && line_ram->width() == 44,
                 "line memory is " + str(line_ram->depth()) + " x " + str(line_ram->width()));
+  bench.require(pending_ram->depth() == 64 && pending_ram->width() == 80,
+                "pending store is " + str(pending_ram->depth()) + " x " + str(pending_ram->width()));
   bench.require(map_ram->depth() == 512 && map_ram->width() == 49,
                 "pooled map memory is " + str(map_ram->depth()) + " x " + str(map_ram->width()));
   const std::vector<int> half_regs = tmr.find(".gen_channel[0].u_encoder.u_half_tmr");
@@ -501,7 +511,7 @@ HARNESS_TEST(encoder_parity, 1500000) {
   for (int i = 0; i < 3; ++i) scenes.push_back(scene_image(rng, w, h));
 
   auto line_memory_upset = [&](Upset& up, Damage damage, int u, int v, bool block_row) {
-    up.line_memory = true;
+    up.store = Store::Line;
     up.damage = damage;
     up.u = u;
     up.v = v;
@@ -514,8 +524,21 @@ HARNESS_TEST(encoder_parity, 1500000) {
     up.word = block_row ? 1 : 0;
     up.when = static_cast<uint64_t>(kTileW * v + up.line) * w + kLineMemoryAt;
   };
+  // A tile's pooled bits wait from the tile end of lines 5, 9 and 13 until
+  // they are read at lines 7, 11 and 15, its running sums from one line to
+  // the next up to line 15
+  auto pending_upset = [&](Upset& up, Damage damage, int u, int v, bool sums) {
+    up.store = Store::Pending;
+    up.damage = damage;
+    up.u = u;
+    up.v = v;
+    up.sums = sums;
+    up.line = sums ? static_cast<int>(rng() % 15) : 4 * (1 + static_cast<int>(rng() % 3)) + 1 + static_cast<int>(rng() % 2);
+    up.other = u ^ (1 + static_cast<int>(rng() % 2));
+    up.when = static_cast<uint64_t>(kTileW * v + up.line) * w + kLineMemoryAt;
+  };
   auto map_upset = [&](Upset& up, Damage damage, int u, int v) {
-    up.line_memory = false;
+    up.store = Store::Map;
     up.damage = damage;
     up.u = u;
     up.v = v;
@@ -526,13 +549,18 @@ HARNESS_TEST(encoder_parity, 1500000) {
 
   auto apply = [&](Upset& up) {
     const int v0 = up.v & 1;
-    if (up.line_memory) {
-      const Field& f = up.word == 0 ? kPairField : (up.older ? kOlderField : kNewerField);
-      const int address = 8 * up.u + up.column;
-      std::vector<uint32_t> bits = line_ram->read(address);
+    if (up.store != Store::Map) {
+      const bool line = up.store == Store::Line;
+      EncoderRam& ram = line ? *line_ram : *pending_ram;
+      const std::string memory = line ? "line memory" : "pending store";
+      const Field& f = line ? (up.word == 0 ? kPairField : (up.older ? kOlderField : kNewerField))
+                            : (up.sums ? kPendingSumsField : kPendingPoolField);
+      const int address = line ? 8 * up.u + up.column : up.u;
+      const int source_address = line ? 8 * up.other + up.column : up.other;
+      std::vector<uint32_t> bits = ram.read(address);
       const std::string before = row_hex(bits);
       if (!field_ok(bits, f, up.u, v0))
-        bench.fail("line memory entry " + str(address) + " = " + before + ": the " + f.name +
+        bench.fail(memory + " entry " + str(address) + " = " + before + ": the " + f.name +
                    " field does not carry its parity for tile column " + str(up.u) + " and tile row " + str(up.v));
       int flipped = -1;
       if (up.damage == Damage::Flip) {
@@ -543,14 +571,14 @@ HARNESS_TEST(encoder_parity, 1500000) {
         const uint64_t data = field_data(bits, f) ^ (1 + rng() % ((1ull << f.width) - 1));
         put_field(bits, f, data, tag_parity(data, up.u, v0 ^ 1));
       } else {
-        const std::vector<uint32_t> source = line_ram->read(8 * up.other + up.column);
+        const std::vector<uint32_t> source = ram.read(source_address);
         if (!field_ok(source, f, up.other, v0))
-          bench.fail("line memory entry " + str(8 * up.other + up.column) + " = " + row_hex(source) + ": the " +
-                     f.name + " field does not carry its parity for tile column " + str(up.other));
+          bench.fail(memory + " entry " + str(source_address) + " = " + row_hex(source) + ": the " + f.name +
+                     " field does not carry its parity for tile column " + str(up.other));
         put_field(bits, f, field_data(source, f), bit_of(source, f.parity));
       }
-      line_ram->write(address, bits);
-      up.done = std::string(damage_name(up.damage)) + " in the line memory's " + f.name + " field at entry " +
+      ram.write(address, bits);
+      up.done = std::string(damage_name(up.damage)) + " in the " + memory + "'s " + f.name + " field at entry " +
                 str(address) + " (" + before + " to " + row_hex(bits) + ") during line " + str(up.line) +
                 (flipped >= 0 ? ", bit " + str(flipped) : std::string()) +
                 (up.damage == Damage::Misplaced ? ", copied from tile column " + str(up.other) : std::string());
@@ -598,6 +626,7 @@ HARNESS_TEST(encoder_parity, 1500000) {
 
   const Damage kinds[] = {Damage::Flip, Damage::Stale, Damage::Misplaced};
   int upsets = 0, discarded = 0;
+  int pending_pool = 0, pending_sums = 0;
   uint32_t frame = 0;
   for (int round = 0; round < 12; ++round, ++frame) {
     std::vector<Upset> plan;
@@ -619,16 +648,24 @@ HARNESS_TEST(encoder_parity, 1500000) {
           map_upset(up, kinds[(round + v + 1) % 3], round % 4 == 2 ? 3 : 3 + static_cast<int>(rng() % 5), v);
           plan.push_back(up);
         }
+        {
+          // and a pending store upset, the pooled bits and the running sums in turn
+          Upset up;
+          pending_upset(up, kinds[(round + v + 2) % 3], round % 4 == 2 ? 3 : static_cast<int>(rng() % 4), v,
+                        (round + v) % 2 == 1);
+          plan.push_back(up);
+        }
       }
     }
     if (cut) {
       // the second row is cut short after its damage
       for (Upset& up : plan)
-        if (up.v == 1 && up.line_memory) up.line = std::min(up.line, 10);
-      plan.erase(std::remove_if(plan.begin(), plan.end(), [](const Upset& up) { return up.v == 1 && !up.line_memory; }),
-                 plan.end());
+        if (up.v == 1 && up.store != Store::Map) up.line = std::min(up.line, 10);
+      plan.erase(
+          std::remove_if(plan.begin(), plan.end(), [](const Upset& up) { return up.v == 1 && up.store == Store::Map; }),
+          plan.end());
       for (Upset& up : plan)
-        if (up.line_memory) up.when = static_cast<uint64_t>(kTileW * up.v + up.line) * w + kLineMemoryAt;
+        if (up.store != Store::Map) up.when = static_cast<uint64_t>(kTileW * up.v + up.line) * w + kLineMemoryAt;
       opt.defect = Defect::ShortLine;
       opt.defect_x = 40;
       opt.defect_y = kTileW + 12;
@@ -639,6 +676,7 @@ HARNESS_TEST(encoder_parity, 1500000) {
         continue;
       }
       damaged.insert(std::make_tuple(frame, up.u, up.v));
+      if (up.store == Store::Pending) ++(up.sums ? pending_sums : pending_pool);
     }
     std::sort(plan.begin(), plan.end(), [](const Upset& a, const Upset& b) { return a.when < b.when; });
 
@@ -666,9 +704,10 @@ HARNESS_TEST(encoder_parity, 1500000) {
   int invalid_seen = 0;
   for (const auto& t : bench.model().trace(0)) invalid_seen += t.encoder_invalid;
   const uint32_t counted = bench.apb_read(enc_reg(0, kEncErrors)) & 0xFFFF;
-  std::printf("encoder_parity: %d upsets, %zu damaged tiles, %d in a discarded row, %d tiles invalid in the model, "
-              "ENC_ERRORS.PARITY %u\n",
-              upsets, damaged.size(), discarded, invalid_seen, counted);
+  std::printf("encoder_parity: %d upsets (%d pooled bits and %d running sums in the pending store), %zu damaged "
+              "tiles, %d in a discarded row, %d tiles invalid in the model, ENC_ERRORS.PARITY %u\n",
+              upsets, pending_pool, pending_sums, damaged.size(), discarded, invalid_seen, counted);
+  bench.require(pending_pool > 0 && pending_sums > 0, "stimulus: both pending store fields must be damaged");
   bench.require(static_cast<size_t>(invalid_seen) == damaged.size() && invalid_seen > 10,
                 "stimulus: " + str(invalid_seen) + " of " + str(damaged.size()) + " damaged tiles reached the model");
   bench.require((bench.apb_read(kErrStatus) & kEncoderCause) != 0, "ENCODER cause not set");
