@@ -150,7 +150,9 @@ A block sum needs two lines, so on an even line the pixel pairs are only summed 
 
 From block row 2 onward, every block sum completes a 3x3 window together with the two stored rows and the last two columns, which sit in registers. A window stays for two cycles, so ``mlg_enc_conv1`` evaluates filters 0 to 7 in the first and 8 to 15 in the second, through four pipeline stages. It computes a as 2 * (9 * P - n * S), where P sums the taps of weight +1 and n counts them, which equals 9 * A - Sw * S and needs only one adder tree per filter beside the shared window sum S. Windows never cross a tile edge, so the column registers restart at every tile.
 
-The horizontal pairs of the OR pool are combined in registers. Conv rows 0, 2 and 4 leave 48 pending bits per tile in the pending store, and rows 1, 3 and 5 OR their bits with them and write a finished pooled row into the accumulating half. A second pending store keeps each tile's running sum, saturated count and parity error flag, and the front end writes them as the tile's fourth map word when its last pixel is in. Every pooled-map word is written within 16 cycles (ENC_FRONT_DELAY) of the pixel that completes it, and the last write of a row lands at most 13 cycles after the row's last pixel. The encoder calls the row ready 16 cycles after it takes that pixel, which is the fixed delay F of the specification. The formal proof of the pooled maps relies on this contract, and the checker in ``dv/assert/mlg_enc_props_chk.sv`` asserts it of the real front end.
+The horizontal pairs of the OR pool are combined in registers. Conv rows 0, 2 and 4 leave 48 pending bits per tile in the pending store, and rows 1, 3 and 5 OR their bits with them and write a finished pooled row into the accumulating half. The same pending word keeps the tile's running sum, saturated count and parity error flag, and the front end writes them as the tile's fourth map word when its last pixel is in. Every pooled-map word is written within 16 cycles (ENC_FRONT_DELAY) of the pixel that completes it, and the last write of a row lands at most 13 cycles after the row's last pixel. The encoder calls the row ready 16 cycles after it takes that pixel, which is the fixed delay F of the specification. The formal proof of the pooled maps relies on this contract, and the checker in ``dv/assert/mlg_enc_props_chk.sv`` asserts it of the real front end.
+
+The pending store holds one 80-bit word per tile column in two 64x64 macros side by side, and it is accessed only at tile ends, when the pair event of a tile's last block column passes down the pipeline beside conv1. The event reads the tile's word in stage 9 (the suffix ``_s9`` in ``mlg_enc_front``), and the read data goes from the macro straight into ``fe_pend_q`` at the end of stage 10, because it comes about 5.2 ns after the clock at the slow corner. Stage 11 checks both fields, ORs the pooled bits and adds the line's segment to the running sums, and stage 12 writes the whole word back, with the pooled bits as they were read on a line that parks none. Line 15 writes nothing, because its sums go to the map. A tile column has 16 pixels per line, so tile ends are at least 16 cycles apart, and the read and the write of one tile end never meet those of the next. The port therefore needs no arbiter and the front end keeps its rate of one pixel per cycle. For example, at full rate the tile ends of tile columns 3 and 4 reach stage 9 in cycles t and t + 16, and the port is used in cycles t, t + 3, t + 16 and t + 19.
 
 Memory layouts
 ~~~~~~~~~~~~~~
@@ -166,12 +168,9 @@ The harness flips bits in these memories and writes stale fields into them, so t
    * - Line memory ``u_front.u_line_ram``
      - 512 x 44, address x / 2
      - bits 12:0 pair sum of the even line, 13 parity; 27:14 older block row, 28 parity; 42:29 newer block row, 43 parity
-   * - Pending pooled bits ``u_front.u_pool_ram``
-     - 64 x 49, address u
-     - bits 47:0 the pooled bits of the last even conv row (bit 16 * j + f), 48 parity
-   * - Pending sums ``u_front.u_sums_ram``
-     - 64 x 31, address u
-     - as the sums word below, up to the previous line
+   * - Pending store ``u_front.u_pend_ram``
+     - 64 x 80, address u
+     - bits 47:0 the pooled bits of the last even conv row (bit 16 * j + f), 48 parity. Bits 78:49 the sums word below up to the previous line (its bits 29:0), 79 parity
    * - Pooled maps ``u_maps.u_map_ram``
      - 512 x 49, address {half, u, word}
      - words 0 to 2: pooled row i = word, bit 16 * j + f = Q_f[i][j], bit 48 parity. Word 3: bits 19:0 tile sum, 28:20 saturated count, 29 front-end parity error, 30 parity

@@ -210,5 +210,5 @@ The architecture was reviewed before any RTL was written, by reviewers who saw o
    * - E6
      - The running sums of 64 tiles and the pending store's parity were missing from the memory budget and do not fit one 64x64 macro.
      - Minor
-     - The pending pooled bits (64 x 49) and the running sums (64 x 31) are flip-flops. The line memory and the pooled maps (both halves, four words per tile) are one 512x64 macro each, and the weights three 64x64 macros.
+     - The pending pooled bits and the running sums of a tile share one 80-bit word, and the 64 words are two 64x64 macros side by side. The line memory and the pooled maps (both halves, four words per tile) are one 512x64 macro each, and the weights three 64x64 macros.
      - ``make synth`` with the new macros.

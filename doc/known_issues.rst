@@ -49,7 +49,7 @@ Checks not run or not complete
    * - Encoder proofs
      - ``mlg_enc_maps_order`` replaces the front end's datapath by free map writes that keep its contract (each word written within 16 cycles of the pixel that completes it), removes the SRAM arrays and ties off the host's weight commands, for frames of one to three tiles. ``mlg_enc_weight_writers`` replaces the weight decoder by its specified outcome on the watched row and compares data bits only. The front end's side of the contract is checked in simulation only, by ``dv/assert/mlg_enc_props_chk.sv``.
    * - Encoder parity tests
-     - ``encoder_parity`` damages the line memory and the pooled maps, not the two pending stores, and damages pooled-map words only after the row is ready. The pending stores are covered by ``tb_enc_front`` alone.
+     - ``encoder_parity`` damages pooled-map words only after the row is ready, and line-memory and pending-store fields only in tile columns 0 to 3, after the tile's last access in that line.
    * - Encoder overrun at the top level
      - An encoder overrun needs a downstream stall of 750 cycles, which no legal slot table allows, so only ``tb_encoder`` reaches it.
    * - Telemetry hold-off at the largest frame
@@ -77,8 +77,6 @@ Weaknesses found by review and tests
      - The selects of WS_EXTEST, WS_INTEST_RING and W_CLAMP act from flip-flops loaded at the WIR update, without a synchronizer, so the controller must stop ``clk`` while it changes the WIR or the WBR in those instructions, and leaving them switches the ports at once. W_SAFE needs ``clk`` running and takes effect two or three ``clk`` edges after the WIR update.
    * - Reset conv1 thresholds
      - With T1 = 0 every zero-mean filter fires on about half of the windows, so the OR pool leaves about 94% ones in the pooled map of a noisy tile, and noise tiles differ in only about 11 of 64 signature bits. Software should program CONV1_THRESH for the scene. The tests that need novel noise tiles program thresholds or use textured tiles.
-   * - Pending stores in flip-flops
-     - The pending pooled bits and running sums of a channel (64 x 49 and 64 x 31) are about 5,100 flip-flops per channel, more area than the line memory's macro. Two 64x64 macros behind ``mlg_ram_1p`` would be smaller.
    * - Conv2 time per tile
      - A tile's result is ready 73 cycles after its start, and every map read that waits behind a front-end write adds one, against a limit of 80. The checker asserts the limit, and no test has come near it.
    * - CI run time

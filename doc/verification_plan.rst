@@ -59,7 +59,7 @@ Each point names the test that must reach it.
      - Reset weights, fills from several seeds, uploaded rows, hand-made conv1 kernels, a tile plus a constant giving the same signature, every weight command and refusal, a weight register write in the first cycle after reset, a write of a row whose write-back is queued
      - ``encoder_weights``, ``weight_commands``
    * - Encoder
-     - Single and double errors in the weight memory, parity errors and stale or misplaced fields in the line memory and the pooled maps, one copy of every new TMR register flipped under traffic
+     - Single and double errors in the weight memory, parity errors and stale or misplaced fields in the line memory, both fields of the pending store and the pooled maps, one copy of every new TMR register flipped under traffic
      - ``weight_upsets``, ``encoder_parity``, ``encoder_tmr_upset``
    * - Hasher
      - Bands 1 to 8, k 1 to 4, every partition size
