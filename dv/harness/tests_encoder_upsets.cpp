@@ -533,7 +533,12 @@ HARNESS_TEST(encoder_parity, 1500000) {
     up.u = u;
     up.v = v;
     up.sums = sums;
-    up.line = sums ? static_cast<int>(rng() % 15) : 4 * (1 + static_cast<int>(rng() % 3)) + 1 + static_cast<int>(rng() % 2);
+    if (sums) {
+      up.line = static_cast<int>(rng() % 15);
+    } else {
+      const int stored = 4 * (1 + static_cast<int>(rng() % 3)) + 1;
+      up.line = stored + static_cast<int>(rng() % 2);
+    }
     up.other = u ^ (1 + static_cast<int>(rng() % 2));
     up.when = static_cast<uint64_t>(kTileW * v + up.line) * w + kLineMemoryAt;
   };
