@@ -14,9 +14,9 @@ Layout and sign-off
    * - Layout
      - ``mlg_top`` is laid out whole in both builds. The small build meets the layout criteria of ``make pnr``. Not run: DRC with the IHP KLayout deck, LVS, and a check that every SRAM supply pin reaches the power grid. The equivalence proof of the routed netlist treats registers as free and does not check the crossings between ``wrck`` and ``clk``, so it says nothing about the TMR copies or the synchronizers.
    * - Default build misses 96 MHz
-     - With the convolutional encoder the default build's layout misses the slow corner by 0.041 ns on one path, from the encoder front end's busy state through the APB refusal logic into ``apb_pslverr`` (``make pnr PNR_BUILD=default``). Its first layout missed by 0.670 ns on the same kind of path from the bank pipelines, which now reach the host through a register. This was the second attempt. The fix is to take the refusal decision in the APB setup phase and drive PSLVERR from a flip-flop. Every net is routed with no router DRC violation, and hold and the fast corner are met. The equivalence proof of the routed default netlist did not run, because the layout check stops first.
+     - With the convolutional encoder the default build's layout misses the slow corner by 0.400 ns on one path, from the encoder front end's busy state (``fe_hold_valid_r`` of channel 2) through the APB refusal logic into ``apb_pslverr`` (``make pnr PNR_BUILD=default``). Before the pending stores moved into macros the same kind of path missed by 0.041 ns, and the first layout missed by 0.670 ns on such a path from the bank pipelines, which now reach the host through a register. The fix is to take the refusal decision in the APB setup phase and drive PSLVERR from a flip-flop. Every net is routed with no router DRC violation, and hold and the fast corner are met. The equivalence proof of the routed default netlist did not run, because the layout check stops first.
    * - Timing margin
-     - The synthesis estimate of the default build leaves +0.005 ns. Fast-corner hold slack ends at +0.04 ns in the default build, below the 0.2 ns margin that hold repair aims at.
+     - The synthesis estimate of the default build leaves +0.069 ns. Fast-corner hold slack ends at +0.002 ns in the default build's layout, below the 0.2 ns margin that hold repair aims at.
 
 Checks not run or not complete
 ------------------------------
