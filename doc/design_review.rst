@@ -210,7 +210,7 @@ The architecture was reviewed before any RTL was written, by reviewers who saw o
    * - E6
      - The running sums of 64 tiles and the pending store's parity were missing from the memory budget and do not fit one 64x64 macro.
      - Minor
-     - The pending pooled bits (64 x 49) and the running sums (64 x 31) are flip-flops. The line memory and the pooled maps (both halves, four words per tile) are one 512x64 macro each, and the weights three 64x64 macros.
+     - The pending pooled bits and the running sums of a tile share one 80-bit word, and the 64 words are two 64x64 macros side by side. The line memory and the pooled maps (both halves, four words per tile) are one 512x64 macro each, and the weights three 64x64 macros.
      - ``make synth`` with the new macros.
    * - C2
      - A smooth row coded with k = 0 (Σδ = 20, 40 bits) has bit 11 of one stored δ flipped, and the former emits a 2,050-bit sequence. The tile grows to about 155 words against its 99-word reservation, the packer overruns a queued packet in the ring, and that packet leaves with a valid error control word. A flipped option ID does the same.

@@ -14,9 +14,9 @@ Layout and sign-off
    * - Layout
      - ``mlg_top`` is laid out whole in both builds. The small build meets the layout criteria of ``make pnr``. Not run: DRC with the IHP KLayout deck, LVS, and a check that every SRAM supply pin reaches the power grid. The equivalence proof of the routed netlist treats registers as free and does not check the crossings between ``wrck`` and ``clk``, so it says nothing about the TMR copies or the synchronizers.
    * - Default build misses 96 MHz
-     - With the convolutional encoder the default build's layout misses the slow corner by 0.041 ns on one path, from the encoder front end's busy state through the APB refusal logic into ``apb_pslverr`` (``make pnr PNR_BUILD=default``). Its first layout missed by 0.670 ns on the same kind of path from the bank pipelines, which now reach the host through a register. This was the second attempt. The fix is to take the refusal decision in the APB setup phase and drive PSLVERR from a flip-flop. Every net is routed with no router DRC violation, and hold and the fast corner are met. The equivalence proof of the routed default netlist did not run, because the layout check stops first.
+     - With the convolutional encoder the default build's layout misses the slow corner by 0.400 ns on one path, from the encoder front end's busy state (``fe_hold_valid_r`` of channel 2) through the APB refusal logic into ``apb_pslverr`` (``make pnr PNR_BUILD=default``). Before the pending stores moved into macros the same kind of path missed by 0.041 ns, and the first layout missed by 0.670 ns on such a path from the bank pipelines, which now reach the host through a register. The fix is to take the refusal decision in the APB setup phase and drive PSLVERR from a flip-flop. Every net is routed with no router DRC violation, and hold and the fast corner are met. The equivalence proof of the routed default netlist did not run, because the layout check stops first.
    * - Timing margin
-     - The synthesis estimate of the default build leaves +0.005 ns. Fast-corner hold slack ends at +0.04 ns in the default build, below the 0.2 ns margin that hold repair aims at.
+     - The synthesis estimate of the default build leaves +0.069 ns. Fast-corner hold slack ends at +0.002 ns in the default build's layout, below the 0.2 ns margin that hold repair aims at.
 
 Checks not run or not complete
 ------------------------------
@@ -49,7 +49,7 @@ Checks not run or not complete
    * - Encoder proofs
      - ``mlg_enc_maps_order`` replaces the front end's datapath by free map writes that keep its contract (each word written within 16 cycles of the pixel that completes it), removes the SRAM arrays and ties off the host's weight commands, for frames of one to three tiles. ``mlg_enc_weight_writers`` replaces the weight decoder by its specified outcome on the watched row and compares data bits only. The front end's side of the contract is checked in simulation only, by ``dv/assert/mlg_enc_props_chk.sv``.
    * - Encoder parity tests
-     - ``encoder_parity`` damages the line memory and the pooled maps, not the two pending stores, and damages pooled-map words only after the row is ready. The pending stores are covered by ``tb_enc_front`` alone.
+     - ``encoder_parity`` damages pooled-map words only after the row is ready, and line-memory and pending-store fields only in tile columns 0 to 3, after the tile's last access in that line.
    * - Encoder overrun at the top level
      - An encoder overrun needs a downstream stall of 750 cycles, which no legal slot table allows, so only ``tb_encoder`` reaches it.
    * - Telemetry hold-off at the largest frame
@@ -77,8 +77,6 @@ Weaknesses found by review and tests
      - The selects of WS_EXTEST, WS_INTEST_RING and W_CLAMP act from flip-flops loaded at the WIR update, without a synchronizer, so the controller must stop ``clk`` while it changes the WIR or the WBR in those instructions, and leaving them switches the ports at once. W_SAFE needs ``clk`` running and takes effect two or three ``clk`` edges after the WIR update.
    * - Reset conv1 thresholds
      - With T1 = 0 every zero-mean filter fires on about half of the windows, so the OR pool leaves about 94% ones in the pooled map of a noisy tile, and noise tiles differ in only about 11 of 64 signature bits. Software should program CONV1_THRESH for the scene. The tests that need novel noise tiles program thresholds or use textured tiles.
-   * - Pending stores in flip-flops
-     - The pending pooled bits and running sums of a channel (64 x 49 and 64 x 31) are about 5,100 flip-flops per channel, more area than the line memory's macro. Two 64x64 macros behind ``mlg_ram_1p`` would be smaller.
    * - Conv2 time per tile
      - A tile's result is ready 73 cycles after its start, and every map read that waits behind a front-end write adds one, against a limit of 80. The checker asserts the limit, and no test has come near it.
    * - CI run time
