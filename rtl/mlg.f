@@ -29,6 +29,7 @@ rtl/mlg_secded_dec.v
 rtl/mlg_bank.v
 rtl/mlg_arbiter.v
 rtl/mlg_memory.v
+rtl/mlg_popcount.v
 rtl/mlg_sat_counters.v
 rtl/mlg_watchdog.v
 rtl/mlg_host_regs.v

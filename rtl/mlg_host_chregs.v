@@ -535,10 +535,37 @@ module mlg_host_chregs #(
     end
   end
 
-  wire hst_clearing = hst_clear_pending_r | scb_clear_busy;
+  // Unit busy flags
+  // They are registered here, so STATUS and the APB lock checks see host
+  // flip-flops only and follow the units one cycle late. A pending flag
+  // drops at the edge at which its copy rises, so no gap opens. A unit can
+  // still take work at the edge that disables the channel, and its copy
+  // shows that one cycle later, so the channel also counts as busy in the
+  // first cycle after a disable.
+  reg hst_pipe_busy_r;
+  reg hst_enc_busy_r;
+  reg hst_clear_busy_r;
+  reg hst_was_enabled_r;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hst_pipe_busy_r   <= 1'b0;
+      hst_enc_busy_r    <= 1'b0;
+      hst_clear_busy_r  <= 1'b0;
+      hst_was_enabled_r <= 1'b0;
+    end else begin
+      hst_pipe_busy_r   <= lrn_busy | mem_ch_busy;
+      hst_enc_busy_r    <= enc_busy;
+      hst_clear_busy_r  <= scb_clear_busy;
+      hst_was_enabled_r <= cfg_enable;
+    end
+  end
+
+  wire hst_clearing = hst_clear_pending_r | hst_clear_busy_r;
+  wire hst_disabling = hst_was_enabled_r & ~cfg_enable;
 
   // Busy: encoder work counts only once the channel is disabled
-  assign hst_busy = lrn_busy | mem_ch_busy | hst_clearing | (enc_busy & ~cfg_enable);
+  assign hst_busy = hst_pipe_busy_r | hst_clearing | hst_disabling | (hst_enc_busy_r & ~cfg_enable);
 
   assign hst_clear_start = hst_clear_start_r;
   assign hst_degraded = hst_degraded_q;
@@ -607,15 +634,15 @@ module mlg_host_chregs #(
   );
 
   // Corrections per cycle
-  integer                 fix;
-  reg     [FIX_CNT_W-1:0] hst_tmr_fix_sum;
+  wire [FIX_CNT_W-1:0] hst_tmr_fix_sum;
 
-  always @(*) begin
-    hst_tmr_fix_sum = {FIX_CNT_W{1'b0}};
-    for (fix = 0; fix < NUM_TMR; fix = fix + 1) begin
-      hst_tmr_fix_sum = hst_tmr_fix_sum + {{(FIX_CNT_W - 1) {1'b0}}, hst_tmr_fix[fix]};
-    end
-  end
+  mlg_popcount #(
+      .WIDTH  (NUM_TMR),
+      .COUNT_W(FIX_CNT_W)
+  ) u_fix_count (
+      .pop_bits (hst_tmr_fix),
+      .pop_count(hst_tmr_fix_sum)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -266,10 +266,22 @@ module mlg_host_encregs #(
     end
   end
 
+  // Weight busy, registered like the channel's busy flags. The copy resets
+  // to busy, because the fill runs from the core's first cycle out of reset.
+  reg hst_weight_busy_r;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hst_weight_busy_r <= 1'b1;
+    end else begin
+      hst_weight_busy_r <= enc_weight_busy;
+    end
+  end
+
   assign hst_wcmd_write  = hst_wcmd_write_r;
   assign hst_wcmd_read   = hst_wcmd_read_r;
   assign hst_wcmd_fill   = hst_wcmd_fill_r;
-  assign hst_weight_busy = enc_weight_busy | hst_cmd_pending_r;
+  assign hst_weight_busy = hst_weight_busy_r | hst_cmd_pending_r;
 
   // Status and counters
   wire [NUM_COUNTERS-1:0] hst_cnt_inc;
@@ -307,16 +319,16 @@ module mlg_host_encregs #(
   };
 
   // Corrections per cycle
-  integer                fix;
-  reg     [CH_FIX_W-1:0] hst_tmr_fix_sum;
-  reg     [CH_FIX_W-1:0] hst_tmr_fix_cnt_r;
+  wire [CH_FIX_W-1:0] hst_tmr_fix_sum;
+  reg  [CH_FIX_W-1:0] hst_tmr_fix_cnt_r;
 
-  always @(*) begin
-    hst_tmr_fix_sum = {CH_FIX_W{1'b0}};
-    for (fix = 0; fix < NUM_TMR; fix = fix + 1) begin
-      hst_tmr_fix_sum = hst_tmr_fix_sum + {{(CH_FIX_W - 1) {1'b0}}, hst_tmr_fix[fix]};
-    end
-  end
+  mlg_popcount #(
+      .WIDTH  (NUM_TMR),
+      .COUNT_W(CH_FIX_W)
+  ) u_fix_count (
+      .pop_bits (hst_tmr_fix),
+      .pop_count(hst_tmr_fix_sum)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

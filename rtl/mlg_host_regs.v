@@ -1,9 +1,11 @@
 // APB front end and global register block.
-// The setup phase of every access is used to decode the address, select the
-// read word and check the write value, all of which are registered, so the
-// access phase only adds the live lock state and completes at once. Refused
-// writes never reach a register and raise PSLVERR and the CONFIG cause. The
-// block also owns the global settings, counters and both interrupt outputs.
+// Every access is decided at the edge that ends its setup phase: the address
+// is decoded, the read word selected and a write checked against its value
+// and the lock state, which comes from host flip-flops only. PREADY, PSLVERR
+// and PRDATA are driven from flip-flops, so an access still takes two cycles
+// and no path runs from a unit's pipeline to an APB output. Refused writes
+// never reach a register and raise PSLVERR and the CONFIG cause. The block
+// also owns the global settings, counters and both interrupt outputs.
 module mlg_host_regs #(
     parameter NUM_CHANNELS = 4,
     parameter BANK_DEPTH   = 4096
@@ -213,9 +215,9 @@ module mlg_host_regs #(
 
   assign hst_init_done = hst_init_done_r;
 
-  // Partition checks, refreshed every cycle from the stored fields
-  reg  [       NC-1:0] hst_part_bad_r;
-  reg  [    NC*NC-1:0] hst_overlap_r;
+  // Partition checks on the stored fields
+  wire [       NC-1:0] hst_part_bad;
+  wire [    NC*NC-1:0] hst_overlap;
   wire [NC*UNIT_W-1:0] hst_part_end;
 
   genvar ch;
@@ -230,20 +232,11 @@ module mlg_host_regs #(
       wire                   hst_past = hst_part_end[ch*UNIT_W+:UNIT_W] > TOTAL_UNITS;
 
       assign hst_part_end[ch*UNIT_W+:UNIT_W] = {{UNIT_PAD_W{1'b0}}, hst_base} + hst_units;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          hst_part_bad_r[ch] <= 1'b0;
-        end else begin
-          hst_part_bad_r[ch] <= hst_misaligned | hst_past;
-        end
-      end
+      assign hst_part_bad[ch] = hst_misaligned | hst_past;
 
       for (other = 0; other < NC; other = other + 1) begin : g_pair
-        wire hst_meet;
-
         if (other == ch) begin : g_self
-          assign hst_meet = 1'b0;
+          assign hst_overlap[ch*NC+other] = 1'b0;
         end else begin : g_other
           wire [UNIT_W-1:0] hst_own_start = {
             {UNIT_PAD_W{1'b0}}, cfg_part_base[ch*PART_BASE_W+:PART_BASE_W]
@@ -254,35 +247,23 @@ module mlg_host_regs #(
           wire hst_below = hst_own_start < hst_part_end[other*UNIT_W+:UNIT_W];
           wire hst_above = hst_other_start < hst_part_end[ch*UNIT_W+:UNIT_W];
 
-          assign hst_meet = hst_below & hst_above;
-        end
-
-        always @(posedge clk or negedge rst_n) begin
-          if (!rst_n) begin
-            hst_overlap_r[ch*NC+other] <= 1'b0;
-          end else begin
-            hst_overlap_r[ch*NC+other] <= hst_meet;
-          end
+          assign hst_overlap[ch*NC+other] = hst_below & hst_above;
         end
       end
     end
   endgenerate
 
   // Setup phase decode
-  reg                   hst_apb_armed_r;
+  reg                   hst_pready_r;
+  reg                   hst_pslverr_r;
   reg                   hst_sel_global_r;
   reg  [        NC-1:0] hst_sel_ch_r;
   reg  [        NC-1:0] hst_sel_enc_r;
   reg  [  OFFSET_W-1:0] hst_offset_r;
-  reg                   hst_bad_value_r;
-  reg                   hst_locked_r;
-  reg                   hst_enc_locked_r;
-  reg                   hst_enable_set_r;
-  reg                   hst_clear_set_r;
   reg  [REG_DATA_W-1:0] hst_prdata_r;
 
-  wire                  hst_capture = apb_psel & ~hst_apb_armed_r;
-  wire                  hst_access = apb_psel & apb_penable & hst_apb_armed_r;
+  wire                  hst_capture = apb_psel & ~hst_pready_r;
+  wire                  hst_access = apb_psel & apb_penable & hst_pready_r;
   wire                  hst_aligned = (apb_paddr[1:0] == 2'b00);
   wire [   BLOCK_W-1:0] hst_block = apb_paddr[REG_ADDR_W-1:CH_BLOCK_SHIFT];
   wire [  OFFSET_W-1:0] hst_offset = apb_paddr[OFFSET_W-1:0];
@@ -456,32 +437,72 @@ module mlg_host_regs #(
   wire hst_ctrl_hit = hst_sel_any_ch & (hst_offset == REG_CH_CTRL);
   wire [REG_DATA_W-1:0] hst_global_word;
 
+  // Lock state of the addressed channel. Weight busy locks only the encoder
+  // block and the enable.
+  wire [NC-1:0] hst_blocked = cfg_enable | hst_busy;
+  reg hst_set_blocked;
+  reg hst_set_busy;
+  reg hst_set_weight_busy;
+  reg hst_set_enc_blocked;
+  reg hst_set_part_bad;
+  reg hst_set_overlap;
+  integer target;
+  integer pair;
+
+  always @(*) begin
+    hst_set_blocked     = 1'b0;
+    hst_set_busy        = 1'b0;
+    hst_set_weight_busy = 1'b0;
+    hst_set_enc_blocked = 1'b0;
+    hst_set_part_bad    = 1'b0;
+    hst_set_overlap     = 1'b0;
+    for (target = 0; target < NC; target = target + 1) begin
+      if (hst_sel_ch[target]) begin
+        hst_set_blocked     = hst_set_blocked | hst_blocked[target];
+        hst_set_busy        = hst_set_busy | hst_busy[target];
+        hst_set_weight_busy = hst_set_weight_busy | hst_weight_busy[target];
+        hst_set_part_bad    = hst_set_part_bad | hst_part_bad[target];
+        for (pair = 0; pair < NC; pair = pair + 1) begin
+          hst_set_overlap = hst_set_overlap | (hst_overlap[target*NC+pair] & hst_blocked[pair]);
+        end
+      end
+      if (hst_sel_enc[target]) begin
+        hst_set_enc_blocked = hst_set_enc_blocked | hst_blocked[target] | hst_weight_busy[target];
+      end
+    end
+  end
+
+  // Refusal
+  // ENABLE and CLEAR share the partition check, because a clear started on a
+  // bad partition would wrap its rows or zero another channel's filter.
+  wire hst_set_part_fault = hst_set_part_bad | hst_set_overlap;
+  wire hst_enable_set = hst_ctrl_hit & apb_pwdata[CTRL_ENABLE_BIT] & ~hst_ch_enabled;
+  wire hst_clear_set = hst_ctrl_hit & apb_pwdata[CTRL_CLEAR_BIT];
+  wire hst_bad_value = (hst_sel_any_ch & hst_ch_bad) | (hst_sel_global & hst_global_bad) |
+      (hst_sel_any_enc & hst_enc_bad);
+  wire hst_refuse = hst_bad_value | (hst_sel_any_ch & hst_ch_locked & hst_set_blocked) |
+      (hst_sel_any_enc & hst_enc_locked & hst_set_enc_blocked) |
+      (hst_enable_set & (~hst_init_done_r | hst_set_busy | hst_set_weight_busy |
+          hst_set_part_fault)) |
+      (hst_clear_set & (hst_set_blocked | hst_set_part_fault));
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hst_apb_armed_r  <= 1'b0;
+      hst_pready_r     <= 1'b0;
+      hst_pslverr_r    <= 1'b0;
       hst_sel_global_r <= 1'b0;
       hst_sel_ch_r     <= {NC{1'b0}};
       hst_sel_enc_r    <= {NC{1'b0}};
       hst_offset_r     <= {OFFSET_W{1'b0}};
-      hst_bad_value_r  <= 1'b0;
-      hst_locked_r     <= 1'b0;
-      hst_enc_locked_r <= 1'b0;
-      hst_enable_set_r <= 1'b0;
-      hst_clear_set_r  <= 1'b0;
       hst_prdata_r     <= {REG_DATA_W{1'b0}};
     end else begin
-      hst_apb_armed_r <= apb_psel & ~hst_access;
+      hst_pready_r  <= apb_psel & ~hst_access;
+      hst_pslverr_r <= hst_capture & apb_pwrite & hst_refuse;
       if (hst_capture) begin
         hst_sel_global_r <= hst_sel_global;
         hst_sel_ch_r <= hst_sel_ch;
         hst_sel_enc_r <= hst_sel_enc;
         hst_offset_r <= hst_offset;
-        hst_bad_value_r <= (hst_sel_any_ch & hst_ch_bad) | (hst_sel_global & hst_global_bad) |
-            (hst_sel_any_enc & hst_enc_bad);
-        hst_locked_r <= hst_sel_any_ch & hst_ch_locked;
-        hst_enc_locked_r <= hst_sel_any_enc & hst_enc_locked;
-        hst_enable_set_r <= hst_ctrl_hit & apb_pwdata[CTRL_ENABLE_BIT] & ~hst_ch_enabled;
-        hst_clear_set_r <= hst_ctrl_hit & apb_pwdata[CTRL_CLEAR_BIT];
         if (apb_pwrite) begin
           hst_prdata_r <= {REG_DATA_W{1'b0}};
         end else begin
@@ -491,55 +512,13 @@ module mlg_host_regs #(
     end
   end
 
-  // Access phase: live lock state of the addressed channel. Weight busy
-  // locks only the encoder block and the enable.
-  wire    [NC-1:0] hst_blocked = cfg_enable | hst_busy;
-  reg              hst_acc_blocked;
-  reg              hst_acc_busy;
-  reg              hst_acc_weight_busy;
-  reg              hst_acc_enc_blocked;
-  reg              hst_acc_part_bad;
-  reg              hst_acc_overlap;
-  integer          target;
-  integer          pair;
-
-  always @(*) begin
-    hst_acc_blocked     = 1'b0;
-    hst_acc_busy        = 1'b0;
-    hst_acc_weight_busy = 1'b0;
-    hst_acc_enc_blocked = 1'b0;
-    hst_acc_part_bad    = 1'b0;
-    hst_acc_overlap     = 1'b0;
-    for (target = 0; target < NC; target = target + 1) begin
-      if (hst_sel_ch_r[target]) begin
-        hst_acc_blocked     = hst_acc_blocked | hst_blocked[target];
-        hst_acc_busy        = hst_acc_busy | hst_busy[target];
-        hst_acc_weight_busy = hst_acc_weight_busy | hst_weight_busy[target];
-        hst_acc_part_bad    = hst_acc_part_bad | hst_part_bad_r[target];
-        for (pair = 0; pair < NC; pair = pair + 1) begin
-          hst_acc_overlap = hst_acc_overlap | (hst_overlap_r[target*NC+pair] & hst_blocked[pair]);
-        end
-      end
-      if (hst_sel_enc_r[target]) begin
-        hst_acc_enc_blocked = hst_acc_enc_blocked | hst_blocked[target] | hst_weight_busy[target];
-      end
-    end
-  end
-
-  // ENABLE and CLEAR share the partition check, because a clear started on a
-  // bad partition would wrap its rows or zero another channel's filter
-  wire hst_acc_part_fault = hst_acc_part_bad | hst_acc_overlap;
-  wire hst_refuse = hst_bad_value_r | (hst_locked_r & hst_acc_blocked) |
-      (hst_enc_locked_r & hst_acc_enc_blocked) |
-      (hst_enable_set_r & (~hst_init_done_r | hst_acc_busy | hst_acc_weight_busy |
-          hst_acc_part_fault)) |
-      (hst_clear_set_r & (hst_acc_blocked | hst_acc_part_fault));
+  // Access phase: the write lands at the edge that ends it
   wire hst_write = hst_access & apb_pwrite;
-  wire hst_write_ok = hst_write & ~hst_refuse;
-  wire hst_config_error = hst_write & hst_refuse;
+  wire hst_write_ok = hst_write & ~hst_pslverr_r;
+  wire hst_config_error = hst_access & hst_pslverr_r;
 
-  assign apb_pready = hst_access;
-  assign apb_pslverr = hst_config_error;
+  assign apb_pready = hst_pready_r;
+  assign apb_pslverr = hst_pslverr_r;
   assign apb_prdata = hst_prdata_r;
 
   assign hst_ch_wr_en = {NC{hst_write_ok}} & hst_sel_ch_r;
@@ -549,9 +528,7 @@ module mlg_host_regs #(
   assign hst_rd_offset = hst_offset;
 
   // Global registers
-  // A global write can only be refused for its value, so its enable leaves
-  // out the channel lock terms and stays off the live busy inputs.
-  wire hst_global_wr = hst_write & hst_sel_global_r & ~hst_bad_value_r;
+  wire hst_global_wr = hst_write_ok & hst_sel_global_r;
   wire [NUM_GLOBAL_TMR-1:0] hst_global_fix;
   wire [SCRUB_CTRL_W-1:0] hst_scrub_ctrl_q;
   wire [IRQ_ERR_W-1:0] hst_err_enable_q;
@@ -622,22 +599,23 @@ module mlg_host_regs #(
   assign cfg_scrub_en = hst_scrub_ctrl_q[HALF_W];
 
   // TMR corrections: block counts, then the sum, then the counter
+  localparam GLOBAL_FIX_BITS = NUM_GLOBAL_TMR + 3 * NC;
+
+  wire    [GLOBAL_FIX_W-1:0] hst_global_fix_cnt;
   reg     [GLOBAL_FIX_W-1:0] hst_global_fix_cnt_r;
   reg     [   FIX_SUM_W-1:0] hst_fix_sum_r;
-  reg     [GLOBAL_FIX_W-1:0] hst_global_fix_cnt;
   reg     [   FIX_SUM_W-1:0] hst_fix_sum;
   integer                    fix;
 
+  mlg_popcount #(
+      .WIDTH  (GLOBAL_FIX_BITS),
+      .COUNT_W(GLOBAL_FIX_W)
+  ) u_global_fix_count (
+      .pop_bits ({enc_tmr_fix, sco_tmr_fix, lrn_tmr_fix, hst_global_fix}),
+      .pop_count(hst_global_fix_cnt)
+  );
+
   always @(*) begin
-    hst_global_fix_cnt = {GLOBAL_FIX_W{1'b0}};
-    for (fix = 0; fix < NUM_GLOBAL_TMR; fix = fix + 1) begin
-      hst_global_fix_cnt = hst_global_fix_cnt + {{(GLOBAL_FIX_W - 1) {1'b0}}, hst_global_fix[fix]};
-    end
-    for (fix = 0; fix < NC; fix = fix + 1) begin
-      hst_global_fix_cnt = hst_global_fix_cnt + {{(GLOBAL_FIX_W - 1) {1'b0}}, lrn_tmr_fix[fix]} +
-          {{(GLOBAL_FIX_W - 1) {1'b0}}, sco_tmr_fix[fix]} +
-          {{(GLOBAL_FIX_W - 1) {1'b0}}, enc_tmr_fix[fix]};
-    end
     hst_fix_sum = {{(FIX_SUM_W - GLOBAL_FIX_W) {1'b0}}, hst_global_fix_cnt_r};
     for (fix = 0; fix < NC; fix = fix + 1) begin
       hst_fix_sum = hst_fix_sum +
