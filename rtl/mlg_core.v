@@ -16,6 +16,7 @@ module mlg_core #(
     pix_tready,
     tlm_tdata,
     tlm_tlast,
+    tlm_tuser,
     tlm_tvalid,
     tlm_tready,
     apb_paddr,
@@ -78,6 +79,7 @@ module mlg_core #(
   // Downlink
   output wire [TLM_DATA_W-1:0] tlm_tdata;
   output wire tlm_tlast;
+  output wire tlm_tuser;
   output wire tlm_tvalid;
   input wire tlm_tready;
 
@@ -609,6 +611,7 @@ module mlg_core #(
       .scb_degraded     (hst_degraded),
       .tlm_tdata        (tlm_tdata),
       .tlm_tlast        (tlm_tlast),
+      .tlm_tuser        (tlm_tuser),
       .tlm_tvalid       (tlm_tvalid),
       .tlm_tready       (tlm_tready),
       .tlm_packet_sent  (tlm_packet_sent),

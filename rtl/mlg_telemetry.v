@@ -20,6 +20,7 @@ module mlg_telemetry #(
     scb_degraded,
     tlm_tdata,
     tlm_tlast,
+    tlm_tuser,
     tlm_tvalid,
     tlm_tready,
     tlm_packet_sent,
@@ -57,6 +58,7 @@ module mlg_telemetry #(
   input wire [NUM_CHANNELS-1:0] scb_degraded;
   output wire [WORD_W-1:0] tlm_tdata;
   output wire tlm_tlast;
+  output wire tlm_tuser;
   output wire tlm_tvalid;
   input wire tlm_tready;
   output wire [NUM_CHANNELS-1:0] tlm_packet_sent;
@@ -82,6 +84,7 @@ module mlg_telemetry #(
   reg [WORD_IDX_W-1:0] tlm_word_idx_r;
   reg tlm_tvalid_r;
   reg tlm_tlast_r;
+  reg tlm_tuser_r;
   reg [WORD_W-1:0] tlm_tdata_r;
 
   wire [NUM_CHANNELS-1:0] tlm_full;
@@ -252,16 +255,21 @@ module mlg_telemetry #(
   end
 
   // Output register
+  // TUSER marks the first word of every packet, so a receiver that lost the
+  // end of a packet to a reset can drop it and frame the next one.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tlm_tvalid_r <= 1'b0;
       tlm_tlast_r  <= 1'b0;
+      tlm_tuser_r  <= 1'b0;
     end else if (tlm_load_word) begin
       tlm_tvalid_r <= 1'b1;
       tlm_tlast_r  <= tlm_word_idx_r == WORD_LAST;
+      tlm_tuser_r  <= tlm_word_idx_r == {WORD_IDX_W{1'b0}};
     end else if (tlm_tready) begin
       tlm_tvalid_r <= 1'b0;
       tlm_tlast_r  <= 1'b0;
+      tlm_tuser_r  <= 1'b0;
     end
   end
 
@@ -273,6 +281,7 @@ module mlg_telemetry #(
 
   assign tlm_tdata  = tlm_tdata_r;
   assign tlm_tlast  = tlm_tlast_r;
+  assign tlm_tuser  = tlm_tuser_r;
   assign tlm_tvalid = tlm_tvalid_r;
 
 endmodule

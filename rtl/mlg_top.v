@@ -12,6 +12,7 @@ module mlg_top #(
     pix_tready,
     tlm_tdata,
     tlm_tlast,
+    tlm_tuser,
     tlm_tvalid,
     tlm_tready,
     apb_paddr,
@@ -79,6 +80,7 @@ module mlg_top #(
 
   output wire [TLM_DATA_W-1:0] tlm_tdata;
   output wire tlm_tlast;
+  output wire tlm_tuser;
   output wire tlm_tvalid;
   input wire tlm_tready;
 
@@ -155,6 +157,7 @@ module mlg_top #(
   wire [NUM_CHANNELS-1:0] core_pix_tready;
   wire [TLM_DATA_W-1:0] core_tlm_tdata;
   wire core_tlm_tlast;
+  wire core_tlm_tuser;
   wire core_tlm_tvalid;
   wire core_tlm_tready;
   wire [REG_ADDR_W-1:0] core_apb_paddr;
@@ -212,6 +215,7 @@ module mlg_top #(
       .pix_tready(core_pix_tready),
       .tlm_tdata(core_tlm_tdata),
       .tlm_tlast(core_tlm_tlast),
+      .tlm_tuser(core_tlm_tuser),
       .tlm_tvalid(core_tlm_tvalid),
       .tlm_tready(core_tlm_tready),
       .apb_paddr(core_apb_paddr),
@@ -279,6 +283,7 @@ module mlg_top #(
       .pix_tready(pix_tready),
       .tlm_tdata(tlm_tdata),
       .tlm_tlast(tlm_tlast),
+      .tlm_tuser(tlm_tuser),
       .tlm_tvalid(tlm_tvalid),
       .tlm_tready(tlm_tready),
       .apb_paddr(apb_paddr),
@@ -329,6 +334,7 @@ module mlg_top #(
       .core_pix_tready(core_pix_tready),
       .core_tlm_tdata(core_tlm_tdata),
       .core_tlm_tlast(core_tlm_tlast),
+      .core_tlm_tuser(core_tlm_tuser),
       .core_tlm_tvalid(core_tlm_tvalid),
       .core_tlm_tready(core_tlm_tready),
       .core_apb_paddr(core_apb_paddr),

@@ -25,6 +25,7 @@ module mlg_wrapper #(
     pix_tready,
     tlm_tdata,
     tlm_tlast,
+    tlm_tuser,
     tlm_tvalid,
     tlm_tready,
     apb_paddr,
@@ -75,6 +76,7 @@ module mlg_wrapper #(
     core_pix_tready,
     core_tlm_tdata,
     core_tlm_tlast,
+    core_tlm_tuser,
     core_tlm_tvalid,
     core_tlm_tready,
     core_apb_paddr,
@@ -146,6 +148,7 @@ module mlg_wrapper #(
 
   output wire [TLM_DATA_W-1:0] tlm_tdata;
   output wire tlm_tlast;
+  output wire tlm_tuser;
   output wire tlm_tvalid;
   input wire tlm_tready;
 
@@ -202,6 +205,7 @@ module mlg_wrapper #(
 
   input wire [TLM_DATA_W-1:0] core_tlm_tdata;
   input wire core_tlm_tlast;
+  input wire core_tlm_tuser;
   input wire core_tlm_tvalid;
   output wire core_tlm_tready;
 
@@ -259,7 +263,7 @@ module mlg_wrapper #(
   localparam APB_IN_W = REG_ADDR_W + REG_DATA_W + APB_STRB_W + APB_PROT_W + 3;
   localparam AXI_IN_W = 2 * AXI_ADDRESS_IN_W + AXI_DATA_W + AXI_STRB_W + 4;
   localparam PIX_OUT_W = NC;
-  localparam TLM_OUT_W = TLM_DATA_W + 2;
+  localparam TLM_OUT_W = TLM_DATA_W + 3;
   localparam APB_OUT_W = REG_DATA_W + 2;
   localparam AXI_OUT_W = 2 * AXI_ID_W + 2 * AXI_RESP_W + AXI_DATA_W + 6;
   localparam IRQ_OUT_W = 2;
@@ -371,6 +375,7 @@ module mlg_wrapper #(
     wrp_apb_pready_held,
     core_apb_prdata,
     core_tlm_tvalid & wrp_pass,
+    core_tlm_tuser,
     core_tlm_tlast,
     core_tlm_tdata,
     core_pix_tready & {NC{wrp_pass}}
@@ -470,6 +475,7 @@ module mlg_wrapper #(
     apb_pready,
     apb_prdata,
     tlm_tvalid,
+    tlm_tuser,
     tlm_tlast,
     tlm_tdata,
     pix_tready
