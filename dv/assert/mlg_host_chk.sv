@@ -72,12 +72,18 @@ module mlg_host_chk #(
   else $error("host: activity while in reset");
 
   // APB
-  a_pready_in_access :
-  assert property (@(posedge clk) apb_pready |-> apb_psel && apb_penable)
-  else $error("host: PREADY outside an access phase");
+  // PREADY and PSLVERR come from flip-flops loaded at the end of the setup
+  // phase, so they follow what the core saw in the cycle before
+  a_pready_after_setup :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_pready |-> $past(
+      apb_psel && !apb_pready
+  ))
+  else $error("host: PREADY without a setup phase in the cycle before");
 
   a_pslverr_on_write :
-  assert property (@(posedge clk) apb_pslverr |-> apb_pready && apb_pwrite)
+  assert property (@(posedge clk) disable iff (!rst_n) apb_pslverr |-> apb_pready && $past(
+      apb_pwrite
+  ))
   else $error("host: PSLVERR without a completing write");
 
   a_pready_no_wait :
@@ -304,6 +310,21 @@ module mlg_host_chk #(
     end
   end
 
+  // A write is checked at the end of its setup phase and lands at the end
+  // of its access phase, so its effect shows two edges after the state that
+  // it was checked against
+  logic [NUM_CHANNELS-1:0] part_fault_q;
+  logic [NUM_CHANNELS-1:0] part_fault_checked;
+  logic [NUM_CHANNELS-1:0] weight_busy_q;
+  logic [NUM_CHANNELS-1:0] weight_busy_checked;
+
+  always_ff @(posedge clk) begin
+    part_fault_q <= part_fault;
+    part_fault_checked <= part_fault_q;
+    weight_busy_q <= hst_weight_busy;
+    weight_busy_checked <= weight_busy_q;
+  end
+
   // Channel control
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_channel
     a_enable_after_init :
@@ -324,15 +345,12 @@ module mlg_host_chk #(
     a_enable_partition :
     assert property (@(posedge clk) disable iff (!rst_n) $rose(
         cfg_enable[c]
-    ) |-> $past(
-        part_fault[c]
-    ) == 1'b0)
+    ) |-> part_fault_checked[c] == 1'b0)
     else $error("host: channel %0d enabled with a bad or shared partition", c);
 
     a_clear_partition :
-    assert property (@(posedge clk) disable iff (!rst_n) hst_clear_start[c] |-> $past(
-        part_fault[c]
-    ) == 1'b0)
+    assert property (@(posedge clk) disable iff (!rst_n)
+        hst_clear_start[c] |-> part_fault_checked[c] == 1'b0)
     else $error("host: clear started on channel %0d with a bad or shared partition", c);
 
     a_clear_pulse :
@@ -342,9 +360,7 @@ module mlg_host_chk #(
     a_enable_weight_idle :
     assert property (@(posedge clk) disable iff (!rst_n) $rose(
         cfg_enable[c]
-    ) |-> !$past(
-        hst_weight_busy[c]
-    ))
+    ) |-> !weight_busy_checked[c])
     else $error("host: channel %0d enabled while weight busy", c);
   end
 
@@ -356,6 +372,7 @@ module mlg_host_chk #(
     logic [144+336+32+6-1:0] enc_config;
     logic [144+336+32+6-1:0] enc_config_q;
     logic enc_locked_q;
+    logic enc_locked_checked;
     logic [151:0] wdata_q;
     logic enable_q;
 
@@ -373,6 +390,7 @@ module mlg_host_chk #(
     always_ff @(posedge clk) begin
       enc_config_q <= enc_config;
       enc_locked_q <= enc_locked;
+      enc_locked_checked <= enc_locked_q;
       wdata_q <= hst_wdata[c*152+:152];
       enable_q <= cfg_enable[c];
     end
@@ -386,7 +404,7 @@ module mlg_host_chk #(
     else $error("host: weight command longer than one cycle on channel %0d", c);
 
     a_wcmd_unlocked :
-    assert property (@(posedge clk) disable iff (!rst_n) wcmd != 3'b000 |-> !enc_locked_q)
+    assert property (@(posedge clk) disable iff (!rst_n) wcmd != 3'b000 |-> !enc_locked_checked)
     else $error("host: weight command on locked channel %0d", c);
 
     a_wcmd_busy :
@@ -394,7 +412,7 @@ module mlg_host_chk #(
     else $error("host: channel %0d not weight busy during its command", c);
 
     a_enc_config_locked :
-    assert property (@(posedge clk) disable iff (!rst_n) enc_config != enc_config_q |-> !enc_locked_q)
+    assert property (@(posedge clk) disable iff (!rst_n) enc_config != enc_config_q |-> !enc_locked_checked)
     else
       $error(
           "host: encoder settings of locked channel %0d changed (%h to %h)",

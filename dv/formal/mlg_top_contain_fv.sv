@@ -74,6 +74,7 @@ module mlg_top_contain_fv #(
       .pix_tready (),
       .tlm_tdata  (),
       .tlm_tlast  (),
+      .tlm_tuser  (),
       .tlm_tvalid (),
       .tlm_tready (tlm_tready),
       .apb_paddr  (apb_paddr),
@@ -182,14 +183,53 @@ module mlg_top_contain_fv #(
   assign core_live = u_top.u_core.rst_n;
 
   // In an access phase the setup decode held in the host registers matches
-  // the address and data that APB holds
+  // the address and data that APB holds. A write that its setup phase let
+  // through is still allowed by the locks that guard the memory, because no
+  // lock of a channel rises on its own while the channel is disabled; the
+  // encoder's busy flags are left out, since the encoder is cut free here.
+  logic [NUM_CHANNELS-1:0] mem_locked;
+  logic [NUM_CHANNELS-1:0] part_bad;
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_lock
+    assign mem_locked[c] = u_top.u_core.cfg_enable[c] |
+        u_top.u_core.u_host.g_channel[c].u_chregs.hst_pipe_busy_r |
+        u_top.u_core.u_host.g_channel[c].u_chregs.hst_clearing |
+        u_top.u_core.u_host.g_channel[c].u_chregs.hst_disabling;
+    assign part_bad[c] = u_top.u_core.u_host.u_regs.hst_part_bad[c];
+  end
+
+  logic access_write_ok;
+  logic [NUM_CHANNELS-1:0] access_sel_ch;
+  assign access_write_ok = core_live && u_top.u_core.u_host.u_regs.hst_pready_r &&
+      u_top.core_apb_psel && u_top.core_apb_penable && u_top.core_apb_pwrite &&
+      !u_top.u_core.u_host.u_regs.hst_pslverr_r;
+  assign access_sel_ch = u_top.u_core.u_host.u_regs.hst_sel_ch;
+
+  // A channel that the host sees disabled and idle has nothing in learning
+  // control, the banks or its clear engine
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_idle
+    always_comb begin
+      if (core_live && !mem_locked[c]) begin
+        assert (!u_top.u_core.lrn_busy[c]);
+        assert (!u_top.u_core.mem_ch_busy[c]);
+        assert (!u_top.u_core.scb_clear_busy[c]);
+      end
+    end
+  end
+
   always_comb begin
-    if (core_live && u_top.u_core.u_host.u_regs.hst_apb_armed_r && u_top.core_apb_psel &&
+    if (core_live && u_top.u_core.u_host.u_regs.hst_pready_r && u_top.core_apb_psel &&
         u_top.core_apb_penable) begin
       assert (u_top.u_core.u_host.u_regs.hst_offset_r == u_top.u_core.u_host.u_regs.hst_offset);
-      assert (u_top.u_core.u_host.u_regs.hst_sel_ch_r == u_top.u_core.u_host.u_regs.hst_sel_ch);
-      assert (u_top.u_core.u_host.u_regs.hst_clear_set_r ==
-              (u_top.u_core.u_host.u_regs.hst_ctrl_hit & u_top.core_apb_pwdata[4]));
+      assert (u_top.u_core.u_host.u_regs.hst_sel_ch_r == access_sel_ch);
+    end
+    if (access_write_ok && u_top.u_core.u_host.u_regs.hst_ch_locked) begin
+      assert ((access_sel_ch & mem_locked) == '0);
+    end
+    if (access_write_ok && u_top.u_core.u_host.u_regs.hst_clear_set) begin
+      assert ((access_sel_ch & (mem_locked | part_bad)) == '0);
+    end
+    if (access_write_ok && u_top.u_core.u_host.u_regs.hst_enable_set) begin
+      assert ((access_sel_ch & part_bad) == '0);
     end
   end
 

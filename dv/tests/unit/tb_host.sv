@@ -483,6 +483,12 @@ module tb;
   logic [31:0] m_wdata[NC][DATA_REGS];
   logic m_read_error[NC];
   logic m_wpend[NC];
+  // Unit busy flags as the host registered them at the last edge
+  logic m_pipe_busy_q[NC];
+  logic m_enc_busy_q[NC];
+  logic m_clear_busy_q[NC];
+  logic m_wbusy_q[NC];
+  logic m_enable_q[NC];
   logic [2:0] m_wcmd[NC];
   int m_wecc_corr[NC];
   int m_wecc_unc[NC];
@@ -544,6 +550,11 @@ module tb;
       for (int i = 0; i < DATA_REGS; i++) m_wdata[c][i] = '0;
       m_read_error[c] = 1'b0;
       m_wpend[c] = 1'b0;
+      m_pipe_busy_q[c] = 1'b0;
+      m_enc_busy_q[c] = 1'b0;
+      m_clear_busy_q[c] = 1'b0;
+      m_wbusy_q[c] = 1'b1;
+      m_enable_q[c] = 1'b0;
       m_wcmd[c] = '0;
       m_wecc_corr[c] = 0;
       m_wecc_unc[c] = 0;
@@ -572,9 +583,10 @@ module tb;
     end
   endtask
 
+  // Lock state from the registered unit flags
   function automatic bit m_busy(input int c);
-    return lrn_busy[c] | mem_ch_busy[c] | scb_clear_busy[c] | m_clear_pend[c] |
-        (enc_busy[c] & ~m_enable[c]);
+    return m_pipe_busy_q[c] | m_clear_busy_q[c] | m_clear_pend[c] | (m_enable_q[c] & ~m_enable[c]) |
+        (m_enc_busy_q[c] & ~m_enable[c]);
   endfunction
 
   function automatic bit m_blocked(input int c);
@@ -583,7 +595,7 @@ module tb;
 
   // From the edge that ends a command write until the command is done
   function automatic bit m_weight_busy(input int c);
-    return enc_weight_busy[c] | m_wpend[c];
+    return m_wbusy_q[c] | m_wpend[c];
   endfunction
 
   function automatic bit m_enc_locked(input int c);
@@ -901,7 +913,7 @@ module tb;
         m_weight_busy(c),
         m_swap[c] | lrn_swap_pending[c],
         lrn_shadow_on[c],
-        m_clear_pend[c] | scb_clear_busy[c],
+        m_clear_pend[c] | m_clear_busy_q[c],
         sco_trigger[c],
         m_degraded[c],
         lrn_active_half[c],
@@ -1029,6 +1041,7 @@ module tb;
       logic [NUM_CAUSES-1:0] err_set;
       logic [7:0] evt_set;
       logic fire_now[NC];
+      logic enable_before[NC];
       int fixes;
 
       edge_err_clr = '0;
@@ -1040,6 +1053,7 @@ module tb;
         edge_swap_set[c] = 1'b0;
         edge_degraded_clr[c] = 1'b0;
         fire_now[c] = m_fire[c];
+        enable_before[c] = m_enable[c];
         m_wcmd[c] = '0;
       end
 
@@ -1060,12 +1074,13 @@ module tb;
         end
       end
 
-      // APB write, checked against the state before this edge
-      if (apb_access_flag && apb_pwrite) begin
+      // APB write, checked at the end of its setup phase against the state
+      // before this edge, and refused at the end of its access phase
+      if (apb_setup_flag && apb_pwrite) begin
         m_wr_refused = m_refuse(apb_paddr, apb_pwdata);
-        if (m_wr_refused) err_set[E_CONFIG] = 1'b1;
         if (clear_part_refusal(apb_paddr, apb_pwdata)) clear_part_refusals++;
       end
+      if (apb_access_flag && apb_pwrite && m_wr_refused) err_set[E_CONFIG] = 1'b1;
 
       // A clear stays pending until the clear engine reports busy, and a
       // weight command until the weight memory does
@@ -1175,6 +1190,13 @@ module tb;
       m_err_st = (m_err_st & ~edge_err_clr) | err_set;
       m_evt_st = (m_evt_st & ~edge_evt_clr) | evt_set;
       m_init_done = scb_init_done;
+      for (int c = 0; c < NC; c++) begin
+        m_pipe_busy_q[c] = lrn_busy[c] | mem_ch_busy[c];
+        m_enc_busy_q[c] = enc_busy[c];
+        m_clear_busy_q[c] = scb_clear_busy[c];
+        m_wbusy_q[c] = enc_weight_busy[c];
+        m_enable_q[c] = enable_before[c];
+      end
     end
   end
 
@@ -1372,7 +1394,8 @@ module tb;
 
   task automatic wait_weight_idle();
     for (int c = 0; c < NC; c++) begin
-      while (enc_weight_busy[c] || m_wpend[c] || wt_left[c] > 0 || wt_delay[c] > 0) @(negedge clk);
+      while (enc_weight_busy[c] || m_wpend[c] || m_wbusy_q[c] || wt_left[c] > 0 || wt_delay[c] > 0)
+      @(negedge clk);
     end
   endtask
 
@@ -2427,7 +2450,9 @@ module tb;
   endtask
 
   // Set the partition of a channel while it is idle
+  // The channel stays locked in the first cycle after a disable
   task automatic set_partition(input int c, input int base, input int size);
+    if (m_enable_q[c] && !m_enable[c]) @(negedge clk);
     apb_write(ch_addr(c, O_PART), {21'd0, 3'(size), 3'd0, 5'(base)});
   endtask
 
@@ -2478,6 +2503,7 @@ module tb;
     apb_write(ch_addr(0, O_DEAD), $urandom, 1'b1);
     apb_check(ch_addr(0, O_STATUS));
     enc_busy[0] = 1'b0;
+    @(negedge clk);
     apb_write(ch_addr(0, O_FRAME), {9'd0, 7'd8, 9'd0, 7'd8});
 
     // An enabled encoder alone does not make the channel read busy
@@ -2510,6 +2536,7 @@ module tb;
       set_partition(0, m_base[NC-1], 0);
       apb_write(ch_addr(0, O_CTRL), 32'h1, 1'b1);
       lrn_busy[NC-1] = 1'b0;
+      @(negedge clk);
       apb_write(ch_addr(0, O_CTRL), 32'h1);
       // Now the other channel overlaps an enabled one
       apb_write(ch_addr(NC - 1, O_CTRL), 32'h1, 1'b1);
@@ -2528,7 +2555,7 @@ module tb;
     apb_write(ch_addr(0, O_CTRL), 32'h10, 1'b1);
     apb_write(ch_addr(0, O_CTRL), 32'h1, 1'b1);
     apb_write(ch_addr(0, O_HASH), $urandom, 1'b1);
-    while (scb_clear_busy[0] || m_clear_pend[0]) @(negedge clk);
+    while (scb_clear_busy[0] || m_clear_pend[0] || m_clear_busy_q[0]) @(negedge clk);
     clear_len_min = 4;
     apb_check(ch_addr(0, O_STATUS));
     apb_write(ch_addr(0, O_HASH), $urandom);
@@ -2569,13 +2596,103 @@ module tb;
   // CTRL.CLEAR on the partition checks that ENABLE makes
   task automatic clear_write(input int c, input bit refused, input bit wait_done = 1'b1);
     apb_write(ch_addr(c, O_CTRL), 32'h10, refused);
-    if (!refused && wait_done) while (scb_clear_busy[c] || m_clear_pend[c]) @(negedge clk);
+    if (!refused && wait_done)
+      while (scb_clear_busy[c] || m_clear_pend[c] || m_clear_busy_q[c]) @(negedge clk);
   endtask
 
   task automatic wait_clears();
     for (int c = 0; c < NC; c++) begin
-      while (scb_clear_busy[c] || m_clear_pend[c]) @(negedge clk);
+      while (scb_clear_busy[c] || m_clear_pend[c] || m_clear_busy_q[c]) @(negedge clk);
     end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // A busy flag that changes around a write. The write is checked at the end
+  // of its setup phase against the flags as the host registered them at the
+  // edge before, so a change in the cycle before the setup phase counts and
+  // a change in the setup or access phase does not.
+  localparam int LOCK_SOURCES = 5;
+  localparam int WEIGHT_SOURCE = 4;
+
+  task automatic lock_flag(input int c, input int source, input logic value);
+    case (source)
+      0: lrn_busy[c] = value;
+      1: mem_ch_busy[c] = value;
+      2: enc_busy[c] = value;
+      3: scb_clear_busy[c] = value;
+      default: wt_hold[c] = value ? 100000 : 0;
+    endcase
+  endtask
+
+  task automatic test_lock_timing();
+    logic [11:0] addr;
+    logic [31:0] value;
+    bit refused;
+    int checked = 0;
+
+    // A write right after a disable is refused, the next one accepted
+    for (int c = 0; c < NC; c++) apb_write(ch_addr(c, O_CTRL), 32'h0);
+    wait_clears();
+    for (int c = 0; c < NC; c++) begin
+      set_partition(c, c << part_size_reset(), part_size_reset());
+    end
+    for (int c = 0; c < NC; c++) begin
+      apb_write(ch_addr(c, O_CTRL), 32'h1);
+      apb_write(ch_addr(c, O_CTRL), 32'h0);
+      apb_write(ch_addr(c, O_FRAME), {9'd0, 7'd2, 9'd0, 7'd3}, 1'b1);
+      apb_write(ch_addr(c, O_FRAME), {9'd0, 7'd3, 9'd0, 7'd2});
+      apb_check(ch_addr(c, O_FRAME));
+    end
+
+    for (int c = 0; c < NC; c++) apb_write(ch_addr(c, O_CTRL), 32'h0);
+    wait_clears();
+    wait_weight_idle();
+    clear_model_on = 1'b0;
+    for (int c = 0; c < NC; c++) begin
+      for (int source = 0; source < LOCK_SOURCES; source++) begin
+        for (int rise = 0; rise < 2; rise++) begin
+          for (int change = -1; change <= 1; change++) begin
+            // The weight stand-in drives its flag at the falling edge, so its
+            // hold count is set at the rising edge before.
+            if (source == WEIGHT_SOURCE) @(posedge clk);
+            lock_flag(c, source, !rise);
+            repeat (3) @(negedge clk);
+            if (source == WEIGHT_SOURCE) begin
+              addr  = enc_addr(c, EO_THRESH + 8'(4 * pick(0, 15)));
+              value = $urandom & 32'h001F_FFFF;
+            end else begin
+              addr  = ch_addr(c, O_FRAME);
+              value = {9'd0, 7'(pick(1, 64)), 9'd0, 7'(pick(1, 64))};
+            end
+            refused = (change < 0) ? rise : !rise;
+
+            // The write's setup phase starts two falling edges from here,
+            // and the flag changes change edges after that
+            fork
+              begin
+                repeat (2) @(negedge clk);
+                apb_write(addr, value, refused);
+              end
+              begin
+                if (source == WEIGHT_SOURCE) begin
+                  repeat (change + 2) @(posedge clk);
+                end else begin
+                  repeat (change + 2) @(negedge clk);
+                end
+                lock_flag(c, source, rise);
+              end
+            join
+            apb_check(addr);
+            if (source == WEIGHT_SOURCE) @(posedge clk);
+            lock_flag(c, source, 1'b0);
+            checked++;
+          end
+        end
+      end
+    end
+    repeat (3) @(negedge clk);
+    clear_model_on = 1'b1;
+    $display("%s: %0d writes around a change of a busy flag", TB_NAME, checked);
   endtask
 
   localparam int CLEAR_SWEEP = 200;
@@ -2646,13 +2763,15 @@ module tb;
             clear_write(last, 1'b0, 1'b0);
           end
         endcase
+        // the host sees a unit's busy flag one edge later
+        @(negedge clk);
         if (!m_busy(last)) fail($sformatf("stimulus: channel %0d not busy", last));
         clear_write(0, 1'b1);
         lrn_busy[last] = 1'b0;
         mem_ch_busy[last] = 1'b0;
         enc_busy[last] = 1'b0;
       end
-      while (scb_clear_busy[last] || m_clear_pend[last]) @(negedge clk);
+      while (scb_clear_busy[last] || m_clear_pend[last] || m_clear_busy_q[last]) @(negedge clk);
       clear_len_min = 4;
 
       // The same partition with that channel idle, past the memory next to
@@ -2668,7 +2787,7 @@ module tb;
       clear_write(0, 1'b0, 1'b0);
       clear_write(last, 1'b1);
       apb_write(ch_addr(last, O_CTRL), 32'h1, 1'b1);
-      while (scb_clear_busy[0] || m_clear_pend[0]) @(negedge clk);
+      while (scb_clear_busy[0] || m_clear_pend[0] || m_clear_busy_q[0]) @(negedge clk);
       clear_len_min = 4;
 
       set_partition(0, 0, 0);
@@ -3888,6 +4007,8 @@ module tb;
     test_locks();
     $display("%s: %0d cycles, clear checks", TB_NAME, cycles);
     test_clear_checks();
+    $display("%s: %0d cycles, lock timing", TB_NAME, cycles);
+    test_lock_timing();
     $display("%s: %0d cycles, encoder block", TB_NAME, cycles);
     test_encoder_block();
     $display("%s: %0d cycles, small depth", TB_NAME, cycles);

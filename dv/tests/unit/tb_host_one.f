@@ -2,6 +2,7 @@
 +incdir+rtl/include
 rtl/mlg_tmr_copy.v
 rtl/mlg_tmr_reg.v
+rtl/mlg_popcount.v
 rtl/mlg_sat_counters.v
 rtl/mlg_watchdog.v
 rtl/mlg_host_chregs.v
