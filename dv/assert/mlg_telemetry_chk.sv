@@ -13,6 +13,7 @@ module mlg_telemetry_chk #(
     input logic [NUM_CHANNELS*REC_W-1:0] sco_rec,
     input logic [                  31:0] tlm_tdata,
     input logic                          tlm_tlast,
+    input logic                          tlm_tuser,
     input logic                          tlm_tvalid,
     input logic                          tlm_tready,
     input logic                          tlm_run,
@@ -52,9 +53,13 @@ module mlg_telemetry_chk #(
       tlm_tdata
   ) && $stable(
       tlm_tlast
+  ) && $stable(
+      tlm_tuser
   ));
   a_tlast_position :
   assert property (tlm_tvalid |-> tlm_tlast == (words == PKT_WORDS - 1));
+  a_tuser_position :
+  assert property (tlm_tvalid |-> tlm_tuser == (words == 0));
   a_no_valid_in_reset :
   assert property (@(posedge clk) chk_started && !rst_n |-> !tlm_tvalid);
   a_stream_from_full :
@@ -150,6 +155,7 @@ bind mlg_telemetry mlg_telemetry_chk #(
     .sco_rec          (sco_rec),
     .tlm_tdata        (tlm_tdata),
     .tlm_tlast        (tlm_tlast),
+    .tlm_tuser        (tlm_tuser),
     .tlm_tvalid       (tlm_tvalid),
     .tlm_tready       (tlm_tready),
     .tlm_run          (tlm_run_r),

@@ -57,6 +57,7 @@ module tb;
   wire  [   NUM_CHANNELS-1:0] pix_tready;
   wire  [               31:0] tlm_tdata;
   wire                        tlm_tlast;
+  wire                        tlm_tuser;
   wire                        tlm_tvalid;
   logic                       tlm_tready = 1'b1;
   logic [               11:0] apb_paddr = '0;
@@ -149,10 +150,11 @@ module tb;
 
   // Control outputs, checked at every falling edge from the second cycle of
   // reset: never X, low in reset, and pix_tready high from the bound on.
-  wire [NUM_CHANNELS+10:0] control = {
+  wire [NUM_CHANNELS+11:0] control = {
     pix_tready,
     tlm_tvalid,
     tlm_tlast,
+    tlm_tuser,
     apb_pready,
     axi_awready,
     axi_wready,
@@ -163,7 +165,7 @@ module tb;
     irq_error,
     irq_event
   };
-  wire [NUM_CHANNELS+10:0] handshakes = {
+  wire [NUM_CHANNELS+11:0] handshakes = {
     pix_tready,
     tlm_tvalid,
     apb_pready,
@@ -175,7 +177,8 @@ module tb;
     irq_error,
     irq_event,
     axi_rlast,
-    tlm_tlast
+    tlm_tlast,
+    tlm_tuser
   };
   int x_reports = 0;
 
@@ -186,10 +189,11 @@ module tb;
         x_reports++;
         if (x_reports <= 5)
           fail($sformatf(
-               "control output unknown: pix_tready %b tlm_tvalid %b tlm_tlast %b apb_pready %b axi_awready %b axi_wready %b axi_bvalid %b axi_arready %b axi_rvalid %b axi_rlast %b irq_error %b irq_event %b",
+               "control output unknown: pix_tready %b tlm_tvalid %b tlm_tlast %b tlm_tuser %b apb_pready %b axi_awready %b axi_wready %b axi_bvalid %b axi_arready %b axi_rvalid %b axi_rlast %b irq_error %b irq_event %b",
                pix_tready,
                tlm_tvalid,
                tlm_tlast,
+               tlm_tuser,
                apb_pready,
                axi_awready,
                axi_wready,
@@ -201,7 +205,7 @@ module tb;
                irq_event
                ));
       end
-      if (!rst_n && handshakes[NUM_CHANNELS+10:2] !== '0)
+      if (!rst_n && handshakes[NUM_CHANNELS+11:3] !== '0)
         fail("valid, ready or interrupt high in reset");
       if (rst_n && reset_edges >= READY_EDGE && pix_tready !== {NUM_CHANNELS{1'b1}})
         fail($sformatf("pix_tready %b at rising edge %0d after reset", pix_tready, reset_edges));
@@ -255,6 +259,8 @@ module tb;
       packet_words[packet_fill] = tlm_tdata;
       if (tlm_tlast !== (packet_fill == PACKET_WORDS - 1))
         fail($sformatf("tlm_tlast %b at packet word %0d", tlm_tlast, packet_fill));
+      if (tlm_tuser !== (packet_fill == 0))
+        fail($sformatf("tlm_tuser %b at packet word %0d", tlm_tuser, packet_fill));
       words_seen++;
       packet_fill++;
       if (packet_fill == PACKET_WORDS) begin

@@ -34,6 +34,7 @@ module tb;
   logic [       NUM_CHANNELS-1:0] scb_degraded = '0;
   logic [                   31:0] tlm_tdata;
   logic                           tlm_tlast;
+  logic                           tlm_tuser;
   logic                           tlm_tvalid;
   logic                           tlm_tready = 1'b0;
   logic [       NUM_CHANNELS-1:0] tlm_packet_sent;
@@ -61,6 +62,7 @@ module tb;
       .scb_degraded     (scb_degraded),
       .tlm_tdata        (tlm_tdata),
       .tlm_tlast        (tlm_tlast),
+      .tlm_tuser        (tlm_tuser),
       .tlm_tvalid       (tlm_tvalid),
       .tlm_tready       (tlm_tready),
       .tlm_packet_sent  (tlm_packet_sent),
@@ -282,6 +284,9 @@ module tb;
 
       // Downlink
       if (tlm_tvalid && tlm_tready) begin
+        if (tlm_tuser !== (collect.size() == 0)) begin
+          fail($sformatf("tlm_tuser %b on packet word %0d", tlm_tuser, collect.size()));
+        end
         collect.push_back(tlm_tdata);
         if (tlm_tlast) begin
           int chan;

@@ -5,7 +5,7 @@ module tb;
 
   localparam NC = 4;
   localparam IN_W = 20 * NC + 203;
-  localparam OUT_W = NC + 152;
+  localparam OUT_W = NC + 153;
   localparam WBR_L = IN_W + OUT_W;
   localparam NUM_STREAMS = NC + 6;
 
@@ -24,9 +24,9 @@ module tb;
   // Handshake bits in the WBR order of the interface specification
   localparam [IN_W-1:0] IN_HS = (IN_W'(4'hF) << 76) | (IN_W'(1) << 80) | (IN_W'(1) << 170) |
       (IN_W'(1) << 244) | (IN_W'(1) << 245) | (IN_W'(1) << 281) | (IN_W'(1) << 282);
-  localparam [OUT_W-1:0] OUT_HS = OUT_W'(4'hF) | (OUT_W'(1) << 37) | (OUT_W'(1) << 72) |
-      (OUT_W'(1) << 73) | (OUT_W'(1) << 80) | (OUT_W'(1) << 81) | (OUT_W'(1) << 153) |
-      (OUT_W'(1) << 154) | (OUT_W'(1) << 155);
+  localparam [OUT_W-1:0] OUT_HS = OUT_W'(4'hF) | (OUT_W'(1) << 38) | (OUT_W'(1) << 73) |
+      (OUT_W'(1) << 74) | (OUT_W'(1) << 81) | (OUT_W'(1) << 82) | (OUT_W'(1) << 154) |
+      (OUT_W'(1) << 155) | (OUT_W'(1) << 156);
 
   reg clk_free = 1'b0;
   bit clk_stopped = 1'b0;
@@ -51,6 +51,7 @@ module tb;
   wire [NC-1:0] pix_tready;
   wire [31:0] tlm_tdata;
   wire tlm_tlast;
+  wire tlm_tuser;
   wire tlm_tvalid;
   reg tlm_tready;
   reg [11:0] apb_paddr;
@@ -103,6 +104,7 @@ module tb;
   reg [NC-1:0] core_pix_tready;
   reg [31:0] core_tlm_tdata;
   reg core_tlm_tlast;
+  reg core_tlm_tuser;
   reg core_tlm_tvalid;
   wire core_tlm_tready;
   wire [11:0] core_apb_paddr;
@@ -178,6 +180,7 @@ module tb;
       .pix_tready      (pix_tready),
       .tlm_tdata       (tlm_tdata),
       .tlm_tlast       (tlm_tlast),
+      .tlm_tuser       (tlm_tuser),
       .tlm_tvalid      (tlm_tvalid),
       .tlm_tready      (tlm_tready),
       .apb_paddr       (apb_paddr),
@@ -228,6 +231,7 @@ module tb;
       .core_pix_tready (core_pix_tready),
       .core_tlm_tdata  (core_tlm_tdata),
       .core_tlm_tlast  (core_tlm_tlast),
+      .core_tlm_tuser  (core_tlm_tuser),
       .core_tlm_tvalid (core_tlm_tvalid),
       .core_tlm_tready (core_tlm_tready),
       .core_apb_paddr  (core_apb_paddr),
@@ -276,7 +280,7 @@ module tb;
   // Small build: one channel on channel 0 of the pins, with its outputs
   // collected in cell order
   localparam SMALL_IN_W = 223;
-  localparam SMALL_OUT_W = 153;
+  localparam SMALL_OUT_W = 154;
   localparam SMALL_L = SMALL_IN_W + SMALL_OUT_W;
 
   wire small_wso;
@@ -304,7 +308,8 @@ module tb;
       .pix_tready(small_pin_out[0]),
       .tlm_tdata(small_pin_out[1+:32]),
       .tlm_tlast(small_pin_out[33]),
-      .tlm_tvalid(small_pin_out[34]),
+      .tlm_tuser(small_pin_out[34]),
+      .tlm_tvalid(small_pin_out[35]),
       .tlm_tready(tlm_tready),
       .apb_paddr(apb_paddr),
       .apb_psel(apb_psel),
@@ -313,24 +318,24 @@ module tb;
       .apb_pwdata(apb_pwdata),
       .apb_pstrb(apb_pstrb),
       .apb_pprot(apb_pprot),
-      .apb_prdata(small_pin_out[35+:32]),
-      .apb_pready(small_pin_out[67]),
-      .apb_pslverr(small_pin_out[68]),
+      .apb_prdata(small_pin_out[36+:32]),
+      .apb_pready(small_pin_out[68]),
+      .apb_pslverr(small_pin_out[69]),
       .axi_awid(axi_awid),
       .axi_awaddr(axi_awaddr),
       .axi_awlen(axi_awlen),
       .axi_awsize(axi_awsize),
       .axi_awburst(axi_awburst),
       .axi_awvalid(axi_awvalid),
-      .axi_awready(small_pin_out[69]),
+      .axi_awready(small_pin_out[70]),
       .axi_wdata(axi_wdata),
       .axi_wstrb(axi_wstrb),
       .axi_wlast(axi_wlast),
       .axi_wvalid(axi_wvalid),
-      .axi_wready(small_pin_out[70]),
-      .axi_bid(small_pin_out[71+:4]),
-      .axi_bresp(small_pin_out[75+:2]),
-      .axi_bvalid(small_pin_out[77]),
+      .axi_wready(small_pin_out[71]),
+      .axi_bid(small_pin_out[72+:4]),
+      .axi_bresp(small_pin_out[76+:2]),
+      .axi_bvalid(small_pin_out[78]),
       .axi_bready(axi_bready),
       .axi_arid(axi_arid),
       .axi_araddr(axi_araddr),
@@ -338,15 +343,15 @@ module tb;
       .axi_arsize(axi_arsize),
       .axi_arburst(axi_arburst),
       .axi_arvalid(axi_arvalid),
-      .axi_arready(small_pin_out[78]),
-      .axi_rid(small_pin_out[79+:4]),
-      .axi_rdata(small_pin_out[83+:64]),
-      .axi_rresp(small_pin_out[147+:2]),
-      .axi_rlast(small_pin_out[149]),
-      .axi_rvalid(small_pin_out[150]),
+      .axi_arready(small_pin_out[79]),
+      .axi_rid(small_pin_out[80+:4]),
+      .axi_rdata(small_pin_out[84+:64]),
+      .axi_rresp(small_pin_out[148+:2]),
+      .axi_rlast(small_pin_out[150]),
+      .axi_rvalid(small_pin_out[151]),
       .axi_rready(axi_rready),
-      .irq_error(small_pin_out[151]),
-      .irq_event(small_pin_out[152]),
+      .irq_error(small_pin_out[152]),
+      .irq_event(small_pin_out[153]),
       .core_pix_tdata(small_core_in[0+:16]),
       .core_pix_tuser(small_core_in[16+:2]),
       .core_pix_tlast(small_core_in[18]),
@@ -354,6 +359,7 @@ module tb;
       .core_pix_tready(core_pix_tready[0]),
       .core_tlm_tdata(core_tlm_tdata),
       .core_tlm_tlast(core_tlm_tlast),
+      .core_tlm_tuser(core_tlm_tuser),
       .core_tlm_tvalid(core_tlm_tvalid),
       .core_tlm_tready(small_core_in[20]),
       .core_apb_paddr(small_core_in[21+:12]),
@@ -425,12 +431,12 @@ module tb;
 
   `define TB_PACK_OUT(P) \
     v[0+:4] = P``pix_tready; v[4+:32] = P``tlm_tdata; v[36] = P``tlm_tlast; \
-    v[37] = P``tlm_tvalid; v[38+:32] = P``apb_prdata; v[70] = P``apb_pready; \
-    v[71] = P``apb_pslverr; v[72] = P``axi_awready; v[73] = P``axi_wready; \
-    v[74+:4] = P``axi_bid; v[78+:2] = P``axi_bresp; v[80] = P``axi_bvalid; \
-    v[81] = P``axi_arready; v[82+:4] = P``axi_rid; v[86+:64] = P``axi_rdata; \
-    v[150+:2] = P``axi_rresp; v[152] = P``axi_rlast; v[153] = P``axi_rvalid; \
-    v[154] = P``irq_error; v[155] = P``irq_event;
+    v[37] = P``tlm_tuser; v[38] = P``tlm_tvalid; v[39+:32] = P``apb_prdata; \
+    v[71] = P``apb_pready; v[72] = P``apb_pslverr; v[73] = P``axi_awready; \
+    v[74] = P``axi_wready; v[75+:4] = P``axi_bid; v[79+:2] = P``axi_bresp; \
+    v[81] = P``axi_bvalid; v[82] = P``axi_arready; v[83+:4] = P``axi_rid; \
+    v[87+:64] = P``axi_rdata; v[151+:2] = P``axi_rresp; v[153] = P``axi_rlast; \
+    v[154] = P``axi_rvalid; v[155] = P``irq_error; v[156] = P``irq_event;
 
   function automatic [IN_W-1:0] pin_in_vec();
     logic [IN_W-1:0] v;
@@ -481,7 +487,8 @@ module tb;
     {core_irq_event, core_irq_error, core_axi_rvalid, core_axi_rlast, core_axi_rresp,
      core_axi_rdata, core_axi_rid, core_axi_arready, core_axi_bvalid, core_axi_bresp,
      core_axi_bid, core_axi_wready, core_axi_awready, core_apb_pslverr, core_apb_pready,
-     core_apb_prdata, core_tlm_tvalid, core_tlm_tlast, core_tlm_tdata, core_pix_tready} = core;
+     core_apb_prdata, core_tlm_tvalid, core_tlm_tuser, core_tlm_tlast, core_tlm_tdata,
+     core_pix_tready} = core;
   endtask
 
   // Functional pass-through, with the W_SAFE forcing where asked
