@@ -496,7 +496,7 @@ module mlg_host_regs #(
       hst_offset_r     <= {OFFSET_W{1'b0}};
       hst_prdata_r     <= {REG_DATA_W{1'b0}};
     end else begin
-      hst_pready_r  <= apb_psel & ~hst_access;
+      hst_pready_r  <= hst_capture;
       hst_pslverr_r <= hst_capture & apb_pwrite & hst_refuse;
       if (hst_capture) begin
         hst_sel_global_r <= hst_sel_global;
