@@ -284,15 +284,18 @@ void Bench::sample() {
   // must come back unchanged when it ends
   const bool tvalid = t.tlm_tvalid;
   const bool tlm_gap = tlm_prev_stall_ && !tvalid && safe;
-  if (tlm_prev_stall_ && !tlm_gap && (!tvalid || t.tlm_tdata != tlm_prev_data_ || t.tlm_tlast != tlm_prev_last_))
-    fail("downlink changed tvalid, tdata or tlast while stalled");
+  if (tlm_prev_stall_ && !tlm_gap &&
+      (!tvalid || t.tlm_tdata != tlm_prev_data_ || t.tlm_tlast != tlm_prev_last_ || t.tlm_tuser != tlm_prev_user_))
+    fail("downlink changed tvalid, tdata, tlast or tuser while stalled");
   tlm_fire_ = tvalid && tlm_ready_ && reset_released_;
   tlm_word_ = t.tlm_tdata;
   tlm_last_ = t.tlm_tlast;
+  tlm_user_ = t.tlm_tuser;
   if (!tlm_gap) {
     tlm_prev_stall_ = tvalid && !tlm_ready_ && reset_released_;
     tlm_prev_data_ = t.tlm_tdata;
     tlm_prev_last_ = t.tlm_tlast;
+    tlm_prev_user_ = t.tlm_tuser;
   }
   if (tvalid) tlm_last_valid_ = cycle_;
 
@@ -357,7 +360,15 @@ void Bench::after_edge() {
   }
 
   // downlink
+  // The receiver frames packets by their start flag: one that arrives while
+  // a packet is open drops the open packet, which a core reset cut short.
   if (tlm_fire_) {
+    if (tlm_user_ && !tlm_words_.empty()) {
+      note("downlink: packet dropped after " + std::to_string(tlm_words_.size()) + " words, cut by a reset");
+      ++packets_cut_;
+      tlm_words_.clear();
+    }
+    if (tlm_words_.empty() && !tlm_user_) fail("downlink word without tuser outside a packet");
     if (tlm_words_.empty()) tlm_first_edge_ = edge;
     tlm_words_.push_back(tlm_word_);
     if (tlm_last_) {
@@ -555,7 +566,6 @@ void Bench::assert_reset(bool keep_apb) {
   write_in_progress_ = read_in_progress_ = false;
   aw_active_ = w_active_ = ar_active_ = false;
   b_prev_stall_ = r_prev_stall_ = tlm_prev_stall_ = false;
-  tlm_words_.clear();
   if (!keep_apb) {
     apb_phase_ = ApbPhase::Idle;
     top_->apb_psel = 0;

@@ -135,6 +135,10 @@ class Bench {
   // downlink
   void set_sink(std::function<bool(uint64_t)> ready) { sink_ready_ = std::move(ready); }
   uint64_t packets(int ch) const { return packets_[ch]; }
+  // Packets that the downlink receiver dropped open, because a start flag
+  // came before their last word, and the words it holds of an open packet
+  uint64_t packets_cut() const { return packets_cut_; }
+  size_t open_packet_words() const { return tlm_words_.size(); }
   uint64_t downlink_busy_edge() const { return tlm_last_valid_; }
 
   // AXI
@@ -277,13 +281,16 @@ class Bench {
   bool tlm_prev_stall_ = false;
   uint32_t tlm_prev_data_ = 0;
   bool tlm_prev_last_ = false;
+  bool tlm_prev_user_ = false;
   bool tlm_fire_ = false;
   uint32_t tlm_word_ = 0;
   bool tlm_last_ = false;
+  bool tlm_user_ = false;
   std::vector<uint32_t> tlm_words_;
   uint64_t tlm_first_edge_ = 0;
   uint64_t tlm_last_valid_ = 0;
   uint64_t packets_[kChannels] = {};
+  uint64_t packets_cut_ = 0;
 
   // AXI master
   std::deque<AxiWrite> write_queue_;

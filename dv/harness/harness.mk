@@ -26,13 +26,14 @@ HARNESS_DEFS_small := -DHARNESS_CHANNELS=1 -DHARNESS_BANK_DEPTH=1024
 
 HARNESS_TESTS := reset_values apb_first_cycle registers learn_watch four_channels bands_k frame_sizes malformed \
   dead_pixels watchdog backpressure token_bucket token_exact trigger axi_window axi_stress axi_insert_race \
-  reset_midtraffic init_random init_garbage ecc_flips scrub_repair upsets tmr_upset disable_reenable aging \
+  reset_midtraffic reset_mid_packet init_random init_garbage ecc_flips scrub_repair upsets tmr_upset disable_reenable aging \
   throughput random_mix scrub_pass_time wrapper_registers wrapper_extest wrapper_clamp wrapper_intest \
   wrapper_safe wrapper_safe_apb wrapper_resets wrapper_reset_pulse wrapper_random_start
 # Limits and corner cases; some need four channels, the sequence wrap runs on the faster small build
 HARNESS_TESTS_LIMITS := rmw_upset swap_points telemetry_holdoff learn_tmr_upset
 HARNESS_TESTS_AGING := aging_abort
-HARNESS_TESTS_REGISTERS := slot_table apb_reset_hold clear_refused slot_table_change encoder_parity encoder_tmr_upset
+HARNESS_TESTS_REGISTERS := slot_table apb_reset_hold clear_refused slot_table_change encoder_parity encoder_tmr_upset \
+  lock_timing
 # Encoder weights, weight commands and weight memory upsets
 HARNESS_TESTS_ENCODER := encoder_weights encoder_offset weight_commands weight_upsets
 HARNESS_TESTS_default := $(HARNESS_TESTS) isolation $(HARNESS_TESTS_LIMITS) $(HARNESS_TESTS_AGING) $(HARNESS_TESTS_REGISTERS) $(HARNESS_TESTS_ENCODER) isolation_rate isolation_differential \

@@ -953,6 +953,52 @@ HARNESS_TEST(reset_midtraffic, 1500000) {
   finish(bench);
 }
 
+// A core reset while a packet is on the downlink. The reset falls with word
+// k of a packet on the bus and the words before it taken. The receiver keeps
+// the cut packet open until the start flag of the next packet drops it, so
+// only the cut packet is lost and the next one arrives whole.
+HARNESS_TEST(reset_mid_packet, 1500000) {
+  // first, second, middle, last but one and last word
+  const int positions[] = {0, 1, 13, mlg::kPacketWords - 2, mlg::kPacketWords - 1};
+  start(bench);
+  for (int word : positions) {
+    const size_t held = static_cast<size_t>(word);
+    const uint64_t cut_before = bench.packets_cut();
+    const uint64_t packets_before = bench.packets(0);
+    ChannelSetup s;
+    setup_channel(bench, 0, s);
+    bench.set_sink([&bench, held](uint64_t) { return bench.open_packet_words() < held; });
+    send(bench, 0, scene_image(bench.rng(), 16 * s.width, 16 * s.height));
+    bench.wait_until([&bench, held] { return bench.top().tlm_tvalid && bench.open_packet_words() == held; }, 200000,
+                     "word " + std::to_string(word) + " of the packet on the downlink");
+    bench.run(3);
+    bench.require(bench.top().tlm_tvalid && bench.top().tlm_tuser == (word == 0) &&
+                      bench.top().tlm_tlast == (word == mlg::kPacketWords - 1),
+                  "stimulus: the packet is not held at word " + std::to_string(word));
+
+    bench.assert_reset();
+    bench.run(4);
+    bench.release_reset();
+    bench.set_sink(nullptr);
+    bench.wait_init_done();
+    bench.require(bench.open_packet_words() == held, "the receiver lost the open packet before the next start");
+
+    // the next packet drops the cut one and arrives whole
+    setup_channel(bench, 0, s);
+    send(bench, 0, scene_image(bench.rng(), 16 * s.width, 16 * s.height));
+    finish(bench);
+    bench.require(bench.packets(0) == packets_before + 1,
+                  "after a reset at word " + std::to_string(word) + " " +
+                      std::to_string(bench.packets(0) - packets_before) + " packets arrived, expected 1");
+    bench.require(bench.packets_cut() == cut_before + (word > 0 ? 1 : 0),
+                  "after a reset at word " + std::to_string(word) + " " +
+                      std::to_string(bench.packets_cut() - cut_before) + " packets were dropped open");
+    bench.require(bench.open_packet_words() == 0, "the receiver holds an open packet after a whole one");
+    bench.require(bench.model().packets_seen(0) == 1, "the model did not check the packet after the reset");
+    disable_channel(bench, 0);
+  }
+}
+
 HARNESS_TEST(init_random, 400000) {
   // the simulator starts from random state (+verilator+rand+reset+2)
   start(bench);

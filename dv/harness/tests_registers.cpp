@@ -617,4 +617,73 @@ HARNESS_TEST(clear_refused, 1500000) {
   bench.require(bench.model().packets_seen(0) == records, "stimulus: channel 0 packets dropped");
 }
 
+
+// ---------------------------------------------------------------------------
+// Lock state that changes between the setup and access phases of a write
+
+// A WRITE command keeps the channel weight busy for a few cycles from the
+// edge that ends the command write. For each delay after that edge we read
+// STATUS once and try each locked write once, every time after a fresh
+// command, and the write must be refused exactly when STATUS in its setup
+// cycle showed WEIGHT_BUSY. At the last busy delay the flag falls at the
+// edge that ends the write's setup phase, so that write is refused although
+// the channel is idle in its access phase. The lock only rises at the edge
+// that ends the write causing it, so from the ports it cannot rise inside a
+// later write's access; the host unit test covers that direction.
+HARNESS_TEST(lock_timing, 400000) {
+  constexpr uint32_t kStatus = 0x04, kCtrl = 0x00;
+  constexpr uint32_t kThresh = 0x20, kCommand = 0x7C, kWrite = 1;
+  constexpr uint32_t kWeightBusy = 1u << 8;
+  constexpr int kDelays = 8;
+  start(bench);
+
+  auto command = [&] {
+    bench.write_ok(enc_reg(0, kCommand), kWrite);
+    return bench.apb_done_edge();
+  };
+  auto settle = [&] {
+    bench.wait_until([&] { return !(bench.apb_peek(ch_reg(0, kStatus)) & kWeightBusy); }, 200,
+                     "WEIGHT_BUSY to fall");
+    bench.apb_read(ch_reg(0, kStatus));
+  };
+
+  std::vector<bool> busy(kDelays), thresh_refused(kDelays), enable_refused(kDelays);
+  for (int delay = 0; delay < kDelays; ++delay) {
+    const uint64_t done = command();
+    bench.run(delay);
+    busy[delay] = bench.apb_read(ch_reg(0, kStatus)) & kWeightBusy;
+    bench.require(bench.apb_done_edge() == done + 2 + delay, "stimulus: STATUS read not at its delay");
+    settle();
+
+    command();
+    bench.run(delay);
+    thresh_refused[delay] = bench.apb_write(enc_reg(0, kThresh + 4 * (delay % 16)), 0x1000u * delay + 7);
+    settle();
+
+    command();
+    bench.run(delay);
+    enable_refused[delay] = bench.apb_write(ch_reg(0, kCtrl), 1);
+    if (!enable_refused[delay]) bench.write_ok(ch_reg(0, kCtrl), 0);
+    settle();
+  }
+
+  int last_busy = -1;
+  std::string profile;
+  for (int delay = 0; delay < kDelays; ++delay) {
+    profile += busy[delay] ? '1' : '0';
+    if (busy[delay]) last_busy = delay;
+    bench.require(thresh_refused[delay] == busy[delay],
+                  "CONV1_THRESH write at delay " + std::to_string(delay) + " disagrees with STATUS.WEIGHT_BUSY");
+    bench.require(enable_refused[delay] == busy[delay],
+                  "ENABLE write at delay " + std::to_string(delay) + " disagrees with STATUS.WEIGHT_BUSY");
+  }
+  bench.require(busy[0], "WEIGHT_BUSY low right after a command");
+  bench.require(last_busy >= 0 && last_busy + 1 < kDelays && !busy[last_busy + 1],
+                "WEIGHT_BUSY did not fall inside the delays tried");
+  for (int delay = 0; delay < last_busy; ++delay)
+    bench.require(busy[delay], "WEIGHT_BUSY fell and rose again after one command");
+  bench.note("WEIGHT_BUSY by delay after a WRITE command: " + profile);
+  bench.check_registers();
+}
+
 }  // namespace harness

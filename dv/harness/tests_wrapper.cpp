@@ -32,7 +32,7 @@ struct PinAccess {
 const std::map<std::string, PinAccess>& pins() {
   static const std::map<std::string, PinAccess> table = {
       MLG_PIN(pix_tdata),   MLG_PIN(pix_tuser),   MLG_PIN(pix_tlast),   MLG_PIN(pix_tvalid),  MLG_PIN(pix_tready),
-      MLG_PIN(tlm_tdata),   MLG_PIN(tlm_tlast),   MLG_PIN(tlm_tvalid),  MLG_PIN(tlm_tready),  MLG_PIN(apb_paddr),
+      MLG_PIN(tlm_tdata),   MLG_PIN(tlm_tlast),   MLG_PIN(tlm_tuser),   MLG_PIN(tlm_tvalid),  MLG_PIN(tlm_tready),  MLG_PIN(apb_paddr),
       MLG_PIN(apb_psel),    MLG_PIN(apb_penable), MLG_PIN(apb_pwrite),  MLG_PIN(apb_pwdata),  MLG_PIN(apb_pstrb),
       MLG_PIN(apb_pprot),   MLG_PIN(apb_prdata),  MLG_PIN(apb_pready),  MLG_PIN(apb_pslverr), MLG_PIN(axi_awid),
       MLG_PIN(axi_awaddr),  MLG_PIN(axi_awlen),   MLG_PIN(axi_awsize),  MLG_PIN(axi_awburst), MLG_PIN(axi_awvalid),
@@ -174,7 +174,7 @@ HARNESS_TEST(wrapper_registers, 400000) {
 
   // the cell table against the figures of the specification
   const int n = kChannels;
-  bench.require(length == 21 * n + 355, "WBR model has " + std::to_string(length) + " cells");
+  bench.require(length == 21 * n + 356, "WBR model has " + std::to_string(length) + " cells");
   bench.require(port.model().cell_index("pix_tready", 0) == 20 * n + 203, "first output cell");
   bench.require(port.model().cell_index("tlm_tready", 0) == 20 * n, "tlm_tready cell");
   bench.require(port.model().cell_index("axi_rready", 0) == 20 * n + 202, "axi_rready cell");
@@ -610,7 +610,10 @@ HARNESS_TEST(wrapper_safe, 3000000) {
   }
   // AW and AR are rarely waiting by chance, because the window accepts them
   // at once when idle, so bursts start at each edge around the switch. The
-  // WIR update is seen coming one clk edge ahead.
+  // WIR update is normally seen coming one clk edge ahead. Its wrck edge
+  // comes a quarter of a wrck period after the controls, less than one clk
+  // period, so an update can also pass between two clk edges, and it is
+  // then taken at the edge after it.
   bench.set_axi_ready_probability(0.9);
   for (int offset = 0; offset < 4; ++offset)
     for (WrapperInstruction at : {WrapperInstruction::Safe, WrapperInstruction::Bypass}) {
@@ -618,9 +621,16 @@ HARNESS_TEST(wrapper_safe, 3000000) {
       bool armed = true;
       bool started = false;
       int countdown = -1;
+      WrapperInstruction last = bench.wrapper_instruction();
       bench.on_edge = [&, offset, at] {
         pending.watch(bench);
-        if (armed && port.wir_update_next() && bench.wrapper_instruction() != at) {
+        const WrapperInstruction now = bench.wrapper_instruction();
+        if (armed && now == at && last != at) {
+          armed = false;
+          countdown = std::max(offset - 1, 0);
+        }
+        last = now;
+        if (armed && port.wir_update_next() && now != at) {
           armed = false;
           countdown = offset;
         }

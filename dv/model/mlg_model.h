@@ -138,6 +138,10 @@ struct FlightOracle {
   std::function<bool(uint32_t frame, int tile_col, int tile_row)> encoder_invalid;
 };
 
+// The host port registers the units' busy flags, so STATUS and the lock
+// checks of a write see them this many edges late
+constexpr uint64_t kHostFlagDelay = 1;
+
 // Bounds of the weight memory logic, in cycles
 constexpr uint64_t kWeightCmdCycles = 8;
 constexpr uint64_t kWeightFillCycles = 80;

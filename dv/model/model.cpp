@@ -1202,7 +1202,9 @@ uint32_t row_field(const Conv2Row& row, int first) {
 
 }  // namespace
 
-Tri Model::weight_busy(int ch) const { return now_ <= chan_[ch].weight_busy_until ? Tri::Either : Tri::No; }
+Tri Model::weight_busy(int ch) const {
+  return now_ <= chan_[ch].weight_busy_until + kHostFlagDelay ? Tri::Either : Tri::No;
+}
 
 bool Model::weights_quiet() const {
   for (int ch = 0; ch < build_.channels; ++ch)

@@ -58,7 +58,8 @@ std::vector<WbrCell> wbr_cells(int channels) {
   const Port ports[] = {
       {"pix_tdata", 16 * n, true},  {"pix_tuser", 2 * n, true},   {"pix_tlast", n, true},
       {"pix_tvalid", n, true},      {"pix_tready", n, false},     {"tlm_tdata", 32, false},
-      {"tlm_tlast", 1, false},      {"tlm_tvalid", 1, false},     {"tlm_tready", 1, true},
+      {"tlm_tlast", 1, false},      {"tlm_tuser", 1, false},      {"tlm_tvalid", 1, false},
+      {"tlm_tready", 1, true},
       {"apb_paddr", 12, true},      {"apb_psel", 1, true},        {"apb_penable", 1, true},
       {"apb_pwrite", 1, true},      {"apb_pwdata", 32, true},     {"apb_pstrb", 4, true},
       {"apb_pprot", 3, true},       {"apb_prdata", 32, false},    {"apb_pready", 1, false},
