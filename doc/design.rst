@@ -238,7 +238,7 @@ After reset the scrubber clears the whole memory, because the SRAM powers up ran
 Telemetry
 ---------
 
-The token decision of a frame is taken two cycles after ingest accepts the frame's last pixel. This is the only point where the channel's own pixel timing is known independently of memory arbitration, which is why a flooding channel cannot change whether another channel's summary is sent. The record arrives later from the scorer and is paired with its decision in frame order. Each channel has a one-packet buffer, and the downlink takes whole packets round-robin.
+The token decision of a frame is taken two cycles after ingest accepts the frame's last pixel. This is the only point where the channel's own pixel timing is known independently of memory arbitration, which is why a flooding channel cannot change whether another channel's summary is sent. The record arrives later from the scorer and is paired with its decision in frame order. Each channel has a one-packet buffer, and the downlink takes whole packets round-robin. The output register raises ``tlm_tuser`` with the first word of each packet. A core reset cuts the packet on the downlink without a last word, and the start flag lets a receiver drop that packet and still receive the next one whole.
 
 Telemetry takes a record as soon as its decision is there, whether or not the buffer is free, so the downlink never backs up into the channel. A frame's marker in the encoder and its decision in telemetry therefore only wait for the frame's own last tiles, and normally the summary is gone before the next frame has its first tile row. Both queues hold four frames. As a guard against a channel that a slot table starves of memory slots, ingest counts the frames between their first complete tile row and the telemetry hand-over and drops a fifth at the end of its first tile row, before the encoder has any of it. The frame is counted as an overrun, and no record can ever be paired with another frame's decision.
 
@@ -247,10 +247,12 @@ Host port
 
 Every configuration field and every piece of persistent control state (channel enable and mode, active half, aging state, degraded and trigger state) sits in ``mlg_tmr_reg``: three copies, a majority vote, and a refresh that writes the voted value back every cycle. Each copy is its own preserved instance, because synthesis would otherwise merge three registers that always hold the same value. Learning control keeps all its aging state and the active half in one such register, so an upset anywhere in it is counted once in TMR_FIXES. Geometry, seeds, partition, bands and k are locked while a channel is enabled or busy, so a running pipeline never sees them change.
 
+The APB front end decides every access at the edge that ends its setup phase. It decodes the address, selects the read word, checks a write against its value and the lock state, and loads PREADY, PSLVERR and PRDATA into flip-flops, so an access still takes two cycles. The lock state comes from host flip-flops only: the channel and encoder register blocks register the busy flags of the encoder, learning control, the memory, the clear engine and the weight memory as they arrive, and the partition checks work on the stored fields. No path runs from a unit's pipeline to an APB output within one cycle, which is the path that limited the default build's layout before. The cost is that BUSY and WEIGHT_BUSY show a unit's state one cycle late. An accepted CLEAR or weight command sets a pending flag at once, which holds the lock until the registered flag of the unit takes over, so the lock never opens early. The register blocks count the TMR corrections of each cycle with one shared ``mlg_popcount``, and the global block adds up their counts for TMR_FIXES.
+
 Test wrapper
 ------------
 
-``mlg_top`` places ``mlg_core`` inside the P1500 wrapper. Every functional bit passes one ``mlg_wbr_cell``, which holds a shift flip-flop that also captures, an update flip-flop, and a multiplexer that hands on either the functional value or the update stage. The cells form a single chain, generated over two vectors that pack the inputs and the outputs in the order of the specification (439 cells in the default build, 376 in the small one). ``mlg_wrapper_wir`` holds the WIR, WBY and the serial output, decodes the instruction and gates the three enables. All of this runs on ``wrck`` and is reset by ``wrstn`` alone, so a core reset never loses the instruction.
+``mlg_top`` places ``mlg_core`` inside the P1500 wrapper. Every functional bit passes one ``mlg_wbr_cell``, which holds a shift flip-flop that also captures, an update flip-flop, and a multiplexer that hands on either the functional value or the update stage. The cells form a single chain, generated over two vectors that pack the inputs and the outputs in the order of the specification (440 cells in the default build, 377 in the small one). ``mlg_wrapper_wir`` holds the WIR, WBY and the serial output, decodes the instruction and gates the three enables. All of this runs on ``wrck`` and is reset by ``wrstn`` alone, so a core reset never loses the instruction.
 
 The test instructions switch the cell multiplexers from two select flip-flops that are loaded at the WIR update, so no decode of the instruction bits can glitch while the WIR changes. We do not synchronize these selects, because in WS_EXTEST, WS_INTEST_RING and W_CLAMP the controller stops ``clk`` and pulses it once per update, so there is nothing for a synchronizer to resolve. The core has seen test values by then anyway and must be reset before functional use.
 

@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before any RTL was written, by reviewers who saw only the requirements and the plan. They worked concrete cases through it and reported the faults they could show. A second review of the plan followed (cases S1 to S5), and a third reviewed the later changes to it: the limit of frames in flight, aging across disable and enable, and the test wrapper as specified (cases V1 to V7). A fourth reviewed the rules of the slot table register and the fixes of V6 and V7 (cases W1 to W8), and a fifth the plan of the binarized convolutional encoder that replaced the projections (cases E1 to E6). Every finding of the first two reviews was accepted and the specification carries the fix. For the later ones, the fix column says what was done or why nothing was. The last column names the test or run that covers the case, or says that it is still planned. Planned tests are also listed in the known issues.
+The architecture was reviewed before any RTL was written, by reviewers who saw only the requirements and the plan. They worked concrete cases through it and reported the faults they could show. A second review of the plan followed (cases S1 to S5), and a third reviewed the later changes to it: the limit of frames in flight, aging across disable and enable, and the test wrapper as specified (cases V1 to V7). A fourth reviewed the rules of the slot table register and the fixes of V6 and V7 (cases W1 to W8), and a fifth the plan of the binarized convolutional encoder that replaced the projections (cases E1 to E6). Case C1 concerns the downlink's framing after a core reset. Every finding of the first two reviews was accepted and the specification carries the fix. For the later ones, the fix column says what was done or why nothing was. The last column names the test or run that covers the case, or says that it is still planned. Planned tests are also listed in the known issues.
 
 .. list-table::
    :header-rows: 1
@@ -212,3 +212,8 @@ The architecture was reviewed before any RTL was written, by reviewers who saw o
      - Minor
      - The pending pooled bits (64 x 49) and the running sums (64 x 31) are flip-flops. The line memory and the pooled maps (both halves, four words per tile) are one 512x64 macro each, and the weights three 64x64 macros.
      - ``make synth`` with the new macros.
+   * - C1
+     - Packet A is cut after word 50 by ``rst_n``, with no tlast. A receiver framing by tlast takes A's words and all of packet B as one packet and drops both.
+     - Serious
+     - A new output ``tlm_tuser`` is high on every packet's first word and has its own boundary cell. The specification tells a receiver to drop an open packet when a start flag arrives, and the harness's receiver does so.
+     - ``reset_mid_packet`` on both builds (``rst_n`` with the first, second, middle, last but one and last word of a packet on the bus, the next packet whole and equal to the model), ``tb_telemetry`` and the telemetry checker (start flag on every first word and only there), ``tb_wrapper`` (cell order), ``wrapper_registers``.

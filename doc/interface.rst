@@ -74,6 +74,10 @@ Ports
      - out
      - 1
      - Last word of a packet
+   * - ``tlm_tuser``
+     - out
+     - 1
+     - First word of a packet (see Downlink framing)
    * - ``tlm_tvalid``
      - out
      - 1
@@ -642,12 +646,17 @@ A packet is 104 bytes (26 words), sent in byte order with byte 0 in ``tlm_tdata[
 
 The sequence count counts the packets of the channel built before this one, modulo 16,384. Unused top-16 entries are zero. The degraded flag is the channel's DEGRADED state when the packet is built. The watchdog and overrun flags say why the frame was aborted, and the trigger flag is the trigger state after the frame.
 
+Downlink framing
+~~~~~~~~~~~~~~~~
+
+``tlm_tuser`` is high on the first word of every packet and ``tlm_tlast`` on its last, and both hold with ``tlm_tdata`` while the word waits for ``tlm_tready``. A core reset drops the packet on the downlink at once, so the words already taken of it are never followed by a word with ``tlm_tlast``. A receiver must therefore frame by the start flag: a word with ``tlm_tuser`` high drops any packet that is still open and starts a new one. For example, when ``rst_n`` cuts packet A after its word 50 (of a longer packet) and packet B follows after the reset, the receiver drops the 51 words of A when B's first word arrives and receives B whole. A receiver that framed by ``tlm_tlast`` alone would join A's words to B and lose both.
+
 Registers
 ---------
 
-The APB4 port reaches 32-bit registers at word-aligned byte offsets in a 4 KB space. The global block sits at 0x000, channel c has its own block at 0x100 + 0x100 * c and its encoder block at 0x800 + 0x100 * c. Offsets of channels that the build does not have, unused offsets and unaligned addresses read as zero and ignore writes, with PSLVERR low. Every access completes with PREADY high in its first access-phase cycle, so APB accesses take exactly two cycles. The exceptions are an access that began before the core left reset, and one that begins in the core's first cycle out of reset when the release was too close to a ``clk`` edge to resolve (see Clocks and resets and Wrapper reset). PSTRB is ignored: every write writes the whole register. PPROT is ignored. As APB requires, PADDR, PWRITE and PWDATA must stay the same from the setup phase to the end of the access, because a write is checked in its setup phase and performed at the end of its access phase.
+The APB4 port reaches 32-bit registers at word-aligned byte offsets in a 4 KB space. The global block sits at 0x000, channel c has its own block at 0x100 + 0x100 * c and its encoder block at 0x800 + 0x100 * c. Offsets of channels that the build does not have, unused offsets and unaligned addresses read as zero and ignore writes, with PSLVERR low. Every access completes with PREADY high in its first access-phase cycle, so APB accesses take exactly two cycles and never gain a wait state. The exceptions are an access that began before the core left reset, and one that begins in the core's first cycle out of reset when the release was too close to a ``clk`` edge to resolve (see Clocks and resets and Wrapper reset). The core drives PREADY, PSLVERR and PRDATA from flip-flops. PSTRB is ignored: every write writes the whole register. PPROT is ignored. As APB requires, PADDR, PWRITE and PWDATA must stay the same from the setup phase to the end of the access, because a write is checked in its setup phase and performed at the end of its access phase.
 
-A written value takes effect at the clock edge that ends the access phase. "TMR" in the tables below means the field is held in three copies with a majority vote and refresh. Every configuration field and every persistent control state is TMR-held. A vote that corrects a disagreeing copy increments TMR_FIXES and sets the TMR error cause.
+A written value takes effect at the clock edge that ends the access phase. A read returns the register as it stands in the setup phase, and a write is checked, for its value and for every refusal rule below, at the edge that ends its setup phase. The check uses the state of that setup-phase cycle: ENABLED, BUSY and WEIGHT_BUSY of every channel, INIT_DONE, the partitions and the stored low half of the slot table, exactly as a read whose setup phase falls in the same cycle returns them. A change of this state during the access phase does not change the outcome. For example, a write of a locked field whose setup phase is the last cycle in which STATUS.BUSY reads high is refused, although the channel is idle when the write would land, and one whose setup phase is the first cycle in which BUSY reads low is accepted. A write that completes is seen by the check of the next access, even one that follows back to back. The host registers the units' busy flags before STATUS shows them, so BUSY, CLEARING and WEIGHT_BUSY follow the units one cycle late. BUSY is also high in the cycle after the edge at which a write clears ENABLE, because a unit can still take work at that edge. "TMR" in the tables below means the field is held in three copies with a majority vote and refresh. Every configuration field and every persistent control state is TMR-held. A vote that corrects a disagreeing copy increments TMR_FIXES and sets the TMR error cause.
 
 Access types: RW read and write, RO read only (writes ignored), W1C write one to clear, W1S write one to start (reads as the state noted), RC counter (16-bit, saturating at 0xFFFF, cleared only by core reset, writes ignored).
 
@@ -1188,7 +1197,7 @@ The output pins come from the update stages of the output cells in WS_EXTEST and
 Boundary register order
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The WBR cell order from ``wsi`` to ``wso`` is the ``mlg_core`` port order of the Ports table: inputs first, then outputs, each bus from bit 0 upwards. Cell 0, next to ``wsi``, holds ``pix_tdata[0]``, and the last cell, next to ``wso``, holds ``irq_event``. A full load therefore shifts the bit for ``irq_event`` first. The WBR has 21N + 355 cells, 20N + 203 for inputs and N + 152 for outputs: 439 in the default build and 376 in the small build.
+The WBR cell order from ``wsi`` to ``wso`` is the ``mlg_core`` port order of the Ports table: inputs first, then outputs, each bus from bit 0 upwards. Cell 0, next to ``wsi``, holds ``pix_tdata[0]``, and the last cell, next to ``wso``, holds ``irq_event``. A full load therefore shifts the bit for ``irq_event`` first. The WBR has 21N + 356 cells, 20N + 203 for inputs and N + 153 for outputs: 440 in the default build and 377 in the small build.
 
 .. list-table::
    :header-rows: 1
@@ -1226,32 +1235,32 @@ The WBR cell order from ``wsi`` to ``wso`` is the ``mlg_core`` port order of the
    * - ``pix_tready``
      - 283
      - 223
-   * - ``tlm_tdata``, ``tlm_tlast``, ``tlm_tvalid``
-     - 287, 319, 320
-     - 224, 256, 257
+   * - ``tlm_tdata``, ``tlm_tlast``, ``tlm_tuser``, ``tlm_tvalid``
+     - 287, 319, 320, 321
+     - 224, 256, 257, 258
    * - ``apb_prdata``, ``apb_pready``, ``apb_pslverr``
-     - 321, 353, 354
-     - 258, 290, 291
+     - 322, 354, 355
+     - 259, 291, 292
    * - ``axi_awready``, ``axi_wready``
-     - 355, 356
-     - 292, 293
+     - 356, 357
+     - 293, 294
    * - ``axi_bid``, ``axi_bresp``, ``axi_bvalid``
-     - 357, 361, 363
-     - 294, 298, 300
+     - 358, 362, 364
+     - 295, 299, 301
    * - ``axi_arready``
-     - 364
-     - 301
+     - 365
+     - 302
    * - ``axi_rid``, ``axi_rdata``, ``axi_rresp``, ``axi_rlast``, ``axi_rvalid``
-     - 365, 369, 433, 435, 436
-     - 302, 306, 370, 372, 373
+     - 366, 370, 434, 436, 437
+     - 303, 307, 371, 373, 374
    * - ``irq_error``, ``irq_event``
-     - 437, 438
-     - 374, 375
+     - 438, 439
+     - 375, 376
 
 W_SAFE
 ~~~~~~
 
-W_SAFE drives every valid and ready output (``pix_tready``, ``tlm_tvalid``, ``axi_awready``, ``axi_wready``, ``axi_bvalid``, ``axi_arready``, ``axi_rvalid``) and both interrupts to zero at the pins, and drives the core's view of every valid and ready input (``pix_tvalid``, ``tlm_tready``, ``axi_awvalid``, ``axi_wvalid``, ``axi_bready``, ``axi_arvalid``, ``axi_rready``) to zero, so no transfer can complete on either side. Data, ID, response and last signals are not forced: ``tlm_tdata``, ``tlm_tlast``, ``apb_prdata``, ``apb_pslverr`` and the AXI outputs other than valid and ready show what the core drives, and the core sees the other input pins.
+W_SAFE drives every valid and ready output (``pix_tready``, ``tlm_tvalid``, ``axi_awready``, ``axi_wready``, ``axi_bvalid``, ``axi_arready``, ``axi_rvalid``) and both interrupts to zero at the pins, and drives the core's view of every valid and ready input (``pix_tvalid``, ``tlm_tready``, ``axi_awvalid``, ``axi_wvalid``, ``axi_bready``, ``axi_arvalid``, ``axi_rready``) to zero, so no transfer can complete on either side. Data, ID, response, last and user signals are not forced: ``tlm_tdata``, ``tlm_tlast``, ``tlm_tuser``, ``apb_prdata``, ``apb_pslverr`` and the AXI outputs other than valid and ready show what the core drives, and the core sees the other input pins.
 
 The W_SAFE select is a flip-flop of its own in the ``wrck`` domain, loaded at the WIR update edge, so that no decode of several instruction bits can glitch into the ``clk`` domain. It passes a two-flop synchronizer into the ``clk`` domain, and the forcing of both sides of every handshake switches on the same edge, so entering or leaving W_SAFE loses or duplicates no transfer. The select is sampled at the first rising edge of ``clk`` after the ``wrck`` edge that updates the WIR, and the forcing changes just after the second. On entry, a handshake can still complete at that second edge and none completes at a later one. On exit, handshakes can complete again from the third edge. When the two clock edges are too close to resolve, all of this comes one ``clk`` edge later, so tests accept both. ``clk`` must run for W_SAFE to take effect.
 

@@ -14,9 +14,9 @@ Layout and sign-off
    * - Layout
      - ``mlg_top`` is laid out whole in both builds. The small build meets the layout criteria of ``make pnr``. Not run: DRC with the IHP KLayout deck, LVS, and a check that every SRAM supply pin reaches the power grid. The equivalence proof of the routed netlist treats registers as free and does not check the crossings between ``wrck`` and ``clk``, so it says nothing about the TMR copies or the synchronizers.
    * - Default build misses 96 MHz
-     - With the convolutional encoder the default build's layout misses the slow corner by 0.041 ns on one path, from the encoder front end's busy state through the APB refusal logic into ``apb_pslverr`` (``make pnr PNR_BUILD=default``). Its first layout missed by 0.670 ns on the same kind of path from the bank pipelines, which now reach the host through a register. This was the second attempt. The fix is to take the refusal decision in the APB setup phase and drive PSLVERR from a flip-flop. Every net is routed with no router DRC violation, and hold and the fast corner are met. The equivalence proof of the routed default netlist did not run, because the layout check stops first.
+     - The last layout of the default build missed the slow corner by 0.041 ns on one path, from the encoder front end's busy state through the APB refusal logic into ``apb_pslverr`` (``make pnr PNR_BUILD=default``). Its first layout missed by 0.670 ns on the same kind of path from the bank pipelines. The APB port now takes every refusal at the end of the setup phase from host flip-flops and drives PREADY, PSLVERR and PRDATA from flip-flops, so no path runs from a unit into an APB output. In synthesis the worst APB path, from ``apb_paddr`` into the read data register, now has +0.175 ns by the layout estimate. The layout has not been run again, so the build is not known to meet 96 MHz. Every net was routed with no router DRC violation, and hold and the fast corner were met. The equivalence proof of the routed default netlist did not run, because the layout check stopped first.
    * - Timing margin
-     - The synthesis estimate of the default build leaves +0.005 ns. Fast-corner hold slack ends at +0.04 ns in the default build, below the 0.2 ns margin that hold repair aims at.
+     - Synthesis of the default build misses its layout estimate by 0.011 ns on a path inside the hasher (``hsh_full_r`` into the accumulator of channel 3, 43 levels), so ``make synth`` fails. The run before the last one-line change to the APB front end left +0.059 ns on the same kind of hasher path, and the design before the APB change +0.005 ns, so this path sits at the limit and moves with unrelated changes of the netlist. Fast-corner hold slack ends at +0.04 ns in the default build, below the 0.2 ns margin that hold repair aims at.
 
 Checks not run or not complete
 ------------------------------
@@ -44,6 +44,8 @@ Checks not run or not complete
      - ``slot_table_change`` pins the wheel at which a new table takes effect by fitting the wheel's phase and two fixed delays to what the ports show, so a window of one to four cycles before the end of a wheel fits as well as the specified two. It measures the wait across a change for host writes only, because a channel request's wait is not visible at the ports.
    * - CTRL.CLEAR refusals
      - ``clear_refused`` runs on one seed. A channel made busy by the clear after a swap, and the cycles right after a disable, in which an overlap refusal may go either way, are checked only in the host unit test and the model's self-test. In the default build every aligned partition ends inside the memory, so an aligned partition past the memory is tested only at the small depth.
+   * - Lock timing at the top level
+     - ``lock_timing`` checks on both builds a lock that ends between a write's setup and access phases (WEIGHT_BUSY after a WRITE command, at every delay). A lock that begins there cannot be made from the ports, because every lock rises at the edge that ends the write that causes it, so that direction is tested only in ``tb_host`` and ``tb_host_one``. The test relies on a WRITE command keeping WEIGHT_BUSY for the same number of cycles every time, which the weight memory does because a command drops every read in flight.
    * - Host unit test builds
      - ``tb_host`` runs in ``make test`` with four channels and, as ``tb_host_one``, with one. Two and three channels are not run.
    * - Encoder proofs

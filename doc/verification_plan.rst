@@ -109,12 +109,18 @@ Each point names the test that must reach it.
    * - Host
      - CTRL.CLEAR refused on partitions that are misaligned, run past the memory or overlap an enabled or clearing channel, and accepted beside them, while a channel learns, with its packets and every SRAM word equal to the model
      - ``tb_host``, ``clear_refused``
+   * - Host
+     - A busy flag that rises or falls in the cycle before a write's setup phase, in the setup phase or in the access phase, for every busy source, with the outcome decided by the flags of the setup phase. At the top level, WEIGHT_BUSY falling after a WRITE command at every delay, each write refused exactly when STATUS read busy at the same delay
+     - ``tb_host``, ``tb_host_one``, ``lock_timing``
    * - AXI
      - Every SLVERR case, bursts of 1 to 16 beats with random stalls, access held off before the initial clear
      - ``tb_host``, ``axi_window``, ``axi_stress``
    * - Reset
      - Core reset in mid-traffic, an access on every port in the first cycle after reset, random initial state and random SRAM content
      - ``reset_midtraffic``, ``apb_first_cycle``, ``init_random``, ``init_garbage``
+   * - Reset
+     - Core reset with the first, second, middle, last but one and last word of a packet on the downlink, the cut packet dropped at the next start flag and the next packet whole
+     - ``reset_mid_packet``
    * - Aging
      - Four channels swapping in the same frame on short frames, no tile waiting for a clear, decisions equal to the model
      - ``aging_full_rate``
