@@ -212,6 +212,11 @@ The architecture was reviewed before any RTL was written, by reviewers who saw o
      - Minor
      - The pending pooled bits and the running sums of a tile share one 80-bit word, and the 64 words are two 64x64 macros side by side. The line memory and the pooled maps (both halves, four words per tile) are one 512x64 macro each, and the weights three 64x64 macros.
      - ``make synth`` with the new macros.
+   * - C1
+     - Packet A is cut after word 50 by ``rst_n``, with no tlast. A receiver framing by tlast takes A's words and all of packet B as one packet and drops both.
+     - Serious
+     - A new output ``tlm_tuser`` is high on every packet's first word and has its own boundary cell. The specification tells a receiver to drop an open packet when a start flag arrives, and the harness's receiver does so.
+     - ``reset_mid_packet`` on both builds (``rst_n`` with the first, second, middle, last but one and last word of a packet on the bus, the next packet whole and equal to the model), ``tb_telemetry`` and the telemetry checker (start flag on every first word and only there), ``tb_wrapper`` (cell order), ``wrapper_registers``.
    * - C2
      - A smooth row coded with k = 0 (Σδ = 20, 40 bits) has bit 11 of one stored δ flipped, and the former emits a 2,050-bit sequence. The tile grows to about 155 words against its 99-word reservation, the packer overruns a queued packet in the ring, and that packet leaves with a valid error control word. A flipped option ID does the same.
      - Serious
