@@ -18,7 +18,7 @@ rtl/mlg_cmp_packer.v
 rtl/mlg_cmp_queue.v
 rtl/mlg_cmp_send.v
 rtl/mlg_cmp_packet.v
-rtl/mlg_cmp_popcount.v
+rtl/mlg_popcount.v
 rtl/mlg_cmp_host.v
 rtl/mlg_cmp_core.v
 rtl/mlg_wbr_cell.v

@@ -267,10 +267,11 @@ module mlg_cmp_host #(
   assign hst_event[CNT_HOLDOFFS] = hst_holdoff_hit;
   assign hst_event[CNT_DROP0+:CMP_DROP_KINDS] = ing_drop_event;
 
-  mlg_cmp_popcount #(
-      .IN_W(FIX_W)
+  mlg_popcount #(
+      .WIDTH  (FIX_W),
+      .COUNT_W(FIX_SUM_W)
   ) u_fix_count (
-      .pop_in   (hst_all_fix),
+      .pop_bits (hst_all_fix),
       .pop_count(hst_fix_sum)
   );
 
