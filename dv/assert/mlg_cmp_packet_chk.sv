@@ -17,8 +17,12 @@ module mlg_cmp_packet_chk (
     input logic        pkt_corrected_event,
     input logic        pkt_uncorrectable_event,
     input logic        pkt_poisoned_event,
-    input logic        pkt_packet_sent
+    input logic        pkt_packet_sent,
+    input logic [ 3:0] pkt_count,
+    input logic        pkt_sending
 );
+
+  localparam int FIRST_BOUND = 6;
 
   // Inside a packet: its first word accepted, its last not yet
   logic in_packet;
@@ -58,6 +62,33 @@ module mlg_cmp_packet_chk (
   assert property (pkt_tvalid && !pkt_tuser |-> in_packet);
   a_no_valid_in_reset :
   assert property (@(posedge clk) disable iff (1'b0) chk_started && !rst_n |-> !pkt_tvalid);
+
+  // First word of a good end that finds the output idle, while the stream
+  // is ready
+  logic idle_end;
+  logic first_waiting;
+  int unsigned first_age;
+  assign idle_end = pck_end_valid && !pck_end_drop && pkt_count == 4'd0 && !pkt_sending;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_waiting <= 1'b0;
+      first_age     <= 0;
+    end else if (idle_end) begin
+      first_waiting <= 1'b1;
+      first_age     <= 1;
+    end else if (first_waiting) begin
+      if ((pkt_tvalid && pkt_tuser) || !pkt_tready) first_waiting <= 1'b0;
+      else first_age <= first_age + 1;
+    end
+  end
+
+  a_first_word_bound :
+  assert property (first_waiting && pkt_tready |-> first_age <= FIRST_BOUND);
+  a_first_word_alone :
+  assert property (first_waiting && pkt_tvalid |-> pkt_tuser);
+  c_first_word_at_bound :
+  cover property (first_waiting && pkt_tvalid && pkt_tuser && first_age == FIRST_BOUND);
 
   // Ring writes
   a_word_count :
@@ -189,7 +220,9 @@ bind mlg_cmp_packet mlg_cmp_packet_chk u_packet_chk (
     .pkt_corrected_event    (pkt_corrected_event),
     .pkt_uncorrectable_event(pkt_uncorrectable_event),
     .pkt_poisoned_event     (pkt_poisoned_event),
-    .pkt_packet_sent        (pkt_packet_sent)
+    .pkt_packet_sent        (pkt_packet_sent),
+    .pkt_count              (u_queue.pkt_count),
+    .pkt_sending            (pkt_sending)
 );
 
 bind mlg_cmp_queue mlg_cmp_queue_chk u_queue_chk (
