@@ -3,7 +3,10 @@
 // the ring's write port, which the walk's write-backs use in the cycles the
 // packer leaves free. The read port serves the packetizer first and the walk
 // otherwise.
-module mlg_cmp_packet (
+module mlg_cmp_packet #(
+    parameter RING_ADDR_W = 9,
+    parameter TILE_WORDS  = 99
+) (
     input  wire        clk,
     input  wire        rst_n,
     input  wire        pck_word_valid,
@@ -36,14 +39,14 @@ module mlg_cmp_packet (
 
   `include "mlg_cmp_params.vh"
 
-  localparam PTR_W = CMP_RING_ADDR_W + 1;
+  localparam PTR_W = RING_ADDR_W + 1;
   localparam QUEUE_FIX_W = 11;
   localparam SEND_FIX_W = 5;
 
   // Queue and ring write pointer
   wire                        pkt_take;
   wire                        pkt_release;
-  wire [ CMP_RING_ADDR_W-1:0] pkt_wr_addr;
+  wire [     RING_ADDR_W-1:0] pkt_wr_addr;
   wire [           PTR_W-1:0] pkt_tile_start;
   wire                        pkt_pending;
   wire [   CMP_CHANNEL_W-1:0] pkt_next_channel;
@@ -57,7 +60,10 @@ module mlg_cmp_packet (
   wire                        pkt_queue_busy;
   wire                        pkt_sending;
 
-  mlg_cmp_queue u_queue (
+  mlg_cmp_queue #(
+      .RING_ADDR_W(RING_ADDR_W),
+      .TILE_WORDS (TILE_WORDS)
+  ) u_queue (
       .clk                  (clk),
       .rst_n                (rst_n),
       .pck_word_valid       (pck_word_valid),
@@ -88,14 +94,14 @@ module mlg_cmp_packet (
 
   // Ring write port: packer words, or a write-back when the packer is idle
   wire                        pkt_wb_en;
-  wire [ CMP_RING_ADDR_W-1:0] pkt_wb_addr;
+  wire [     RING_ADDR_W-1:0] pkt_wb_addr;
   wire [      CMP_WORD_W-1:0] pkt_wb_data;
   wire                        ram_wr_en = pck_word_valid | pkt_wb_en;
-  wire [ CMP_RING_ADDR_W-1:0] ram_wr_addr = pck_word_valid ? pkt_wr_addr : pkt_wb_addr;
+  wire [     RING_ADDR_W-1:0] ram_wr_addr = pck_word_valid ? pkt_wr_addr : pkt_wb_addr;
   wire [      CMP_WORD_W-1:0] ram_wr_word = pck_word_valid ? pck_word_data : pkt_wb_data;
   wire [CMP_RING_CHECK_W-1:0] ram_wr_check;
   wire                        ram_rd_en;
-  wire [ CMP_RING_ADDR_W-1:0] ram_rd_addr;
+  wire [     RING_ADDR_W-1:0] ram_rd_addr;
   wire [ CMP_RING_CODE_W-1:0] ram_rd_data;
 
   mlg_secded_enc #(
@@ -108,9 +114,9 @@ module mlg_cmp_packet (
 
   // Tests upset ring words through u_ring.mem
   mlg_ram_2p #(
-      .DEPTH (CMP_RING_DEPTH),
+      .DEPTH (1 << RING_ADDR_W),
       .WIDTH (CMP_RING_CODE_W),
-      .ADDR_W(CMP_RING_ADDR_W)
+      .ADDR_W(RING_ADDR_W)
   ) u_ring (
       .clk        (clk),
       .ram_wr_en  (ram_wr_en),
@@ -122,7 +128,9 @@ module mlg_cmp_packet (
   );
 
   // Packetizer, correction and walk
-  mlg_cmp_send u_send (
+  mlg_cmp_send #(
+      .RING_ADDR_W(RING_ADDR_W)
+  ) u_send (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .cfg_apid               (cfg_apid),

@@ -4,38 +4,41 @@
 // of its packet is accepted. Ring pointers carry one wrap bit above the 9-bit
 // address, so a ring holding all 512 words is told from an empty one. All
 // control state is TMR, and the entry fields that are not carry one parity bit.
-module mlg_cmp_queue (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        pck_word_valid,
-    input  wire        pck_end_valid,
-    input  wire        pck_end_drop,
-    input  wire        pck_end_poison,
-    input  wire [15:0] pck_end_bits,
-    input  wire [31:0] pck_end_desc,
-    input  wire [15:0] pck_end_crc,
-    input  wire        ing_admit,
-    input  wire        pkt_take,
-    input  wire        pkt_release,
-    output wire        pkt_room,
-    output wire [ 8:0] pkt_wr_addr,
-    output wire [ 9:0] pkt_tile_start,
-    output wire        pkt_pending,
-    output wire [ 1:0] pkt_next_channel,
-    output wire [ 9:0] pkt_next_start,
-    output wire [ 6:0] pkt_next_words,
-    output wire [31:0] pkt_next_desc,
-    output wire [15:0] pkt_next_bits,
-    output wire [15:0] pkt_next_crc,
-    output wire        pkt_next_poison,
-    output wire        pkt_next_parity_error,
-    output wire        pkt_queue_busy,
-    output wire [10:0] pkt_queue_tmr_fix
+module mlg_cmp_queue #(
+    parameter RING_ADDR_W = 9,
+    parameter TILE_WORDS  = 99
+) (
+    input  wire                   clk,
+    input  wire                   rst_n,
+    input  wire                   pck_word_valid,
+    input  wire                   pck_end_valid,
+    input  wire                   pck_end_drop,
+    input  wire                   pck_end_poison,
+    input  wire [           15:0] pck_end_bits,
+    input  wire [           31:0] pck_end_desc,
+    input  wire [           15:0] pck_end_crc,
+    input  wire                   ing_admit,
+    input  wire                   pkt_take,
+    input  wire                   pkt_release,
+    output wire                   pkt_room,
+    output wire [RING_ADDR_W-1:0] pkt_wr_addr,
+    output wire [  RING_ADDR_W:0] pkt_tile_start,
+    output wire                   pkt_pending,
+    output wire [            1:0] pkt_next_channel,
+    output wire [  RING_ADDR_W:0] pkt_next_start,
+    output wire [            6:0] pkt_next_words,
+    output wire [           31:0] pkt_next_desc,
+    output wire [           15:0] pkt_next_bits,
+    output wire [           15:0] pkt_next_crc,
+    output wire                   pkt_next_poison,
+    output wire                   pkt_next_parity_error,
+    output wire                   pkt_queue_busy,
+    output wire [           10:0] pkt_queue_tmr_fix
 );
 
   `include "mlg_cmp_params.vh"
 
-  localparam PTR_W = CMP_RING_ADDR_W + 1;
+  localparam PTR_W = RING_ADDR_W + 1;
   localparam QPTR_W = CMP_QUEUE_INDEX_W + 1;
   localparam OPEN_W = CMP_QUEUE_COUNT_W;
   localparam HELD_W = PTR_W + 2;
@@ -45,8 +48,8 @@ module mlg_cmp_queue (
   localparam FIX_OPEN = 1;
   localparam FIX_POINTERS = 2;
   localparam FIX_ENTRY0 = 3;
-  localparam [HELD_W-1:0] RING_WORDS = CMP_RING_DEPTH;
-  localparam [HELD_W-1:0] RESERVE_WORDS = CMP_TILE_MAX_WORDS;
+  localparam [HELD_W-1:0] RING_WORDS = 1 << RING_ADDR_W;
+  localparam [HELD_W-1:0] RESERVE_WORDS = TILE_WORDS;
   localparam [QPTR_W:0] QUEUE_PLACES = CMP_QUEUE_DEPTH;
 
   // Ring write pointer and tile start
@@ -56,10 +59,18 @@ module mlg_cmp_queue (
   wire pkt_end_good = pck_end_valid & ~pck_end_drop;
   wire pkt_end_drop = pck_end_valid & pck_end_drop;
   wire [PTR_W-1:0] pkt_wr_next = pkt_wr_ptr + {{(PTR_W - 1) {1'b0}}, pck_word_valid};
-  wire [CMP_TILE_WORDS_W-1:0] pkt_code_words = pkt_wr_next[CMP_TILE_WORDS_W-1:0] -
-      pkt_start_ptr[CMP_TILE_WORDS_W-1:0];
+  wire [CMP_TILE_WORDS_W-1:0] pkt_code_words;
   reg [PTR_W-1:0] pkt_wr_ptr_d;
   reg [PTR_W-1:0] pkt_start_ptr_d;
+
+  // Code words of the open tile, widened on a ring narrower than the count
+  generate
+    if (PTR_W >= CMP_TILE_WORDS_W) begin : g_words_low
+      assign pkt_code_words = pkt_wr_next[CMP_TILE_WORDS_W-1:0] - pkt_start_ptr[CMP_TILE_WORDS_W-1:0];
+    end else begin : g_words_all
+      assign pkt_code_words = {{(CMP_TILE_WORDS_W - PTR_W) {1'b0}}, pkt_wr_next - pkt_start_ptr};
+    end
+  endgenerate
 
   // A drop end rewinds over any word that came with it
   always @(*) begin
@@ -84,7 +95,7 @@ module mlg_cmp_queue (
       .tmr_fix    (pkt_queue_tmr_fix[FIX_RING])
   );
 
-  assign pkt_wr_addr    = pkt_wr_ptr[CMP_RING_ADDR_W-1:0];
+  assign pkt_wr_addr    = pkt_wr_ptr[RING_ADDR_W-1:0];
   assign pkt_tile_start = pkt_start_ptr;
 
   // Open tiles: admitted, end not yet seen

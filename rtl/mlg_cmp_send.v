@@ -6,48 +6,50 @@
 // packet. The CRC runs over the words as they are accepted. In cycles that the
 // slots leave free, the read port walks the queued code words and a word with
 // a single error is written back corrected.
-module mlg_cmp_send (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire [43:0] cfg_apid,
-    input  wire        pkt_tready,
-    input  wire        pck_word_valid,
-    input  wire        pkt_pending,
-    input  wire [ 1:0] pkt_next_channel,
-    input  wire [ 9:0] pkt_next_start,
-    input  wire [ 6:0] pkt_next_words,
-    input  wire [31:0] pkt_next_desc,
-    input  wire [15:0] pkt_next_bits,
-    input  wire [15:0] pkt_next_crc,
-    input  wire        pkt_next_poison,
-    input  wire        pkt_next_parity_error,
-    input  wire [ 9:0] pkt_tile_start,
-    output wire        pkt_take,
-    output wire        pkt_release,
-    output wire        ram_rd_en,
-    output wire [ 8:0] ram_rd_addr,
-    input  wire [38:0] ram_rd_data,
-    output wire        pkt_wb_en,
-    output wire [ 8:0] pkt_wb_addr,
-    output wire [31:0] pkt_wb_data,
-    output wire [31:0] pkt_tdata,
-    output wire        pkt_tuser,
-    output wire        pkt_tlast,
-    output wire        pkt_tvalid,
-    output wire [55:0] pkt_seq_count,
-    output wire        pkt_word_sent,
-    output wire        pkt_packet_sent,
-    output wire        pkt_corrected_event,
-    output wire        pkt_uncorrectable_event,
-    output wire        pkt_poisoned_event,
-    output wire        pkt_parity_event,
-    output wire        pkt_sending,
-    output wire [ 4:0] pkt_send_tmr_fix
+module mlg_cmp_send #(
+    parameter RING_ADDR_W = 9
+) (
+    input  wire                   clk,
+    input  wire                   rst_n,
+    input  wire [           43:0] cfg_apid,
+    input  wire                   pkt_tready,
+    input  wire                   pck_word_valid,
+    input  wire                   pkt_pending,
+    input  wire [            1:0] pkt_next_channel,
+    input  wire [  RING_ADDR_W:0] pkt_next_start,
+    input  wire [            6:0] pkt_next_words,
+    input  wire [           31:0] pkt_next_desc,
+    input  wire [           15:0] pkt_next_bits,
+    input  wire [           15:0] pkt_next_crc,
+    input  wire                   pkt_next_poison,
+    input  wire                   pkt_next_parity_error,
+    input  wire [  RING_ADDR_W:0] pkt_tile_start,
+    output wire                   pkt_take,
+    output wire                   pkt_release,
+    output wire                   ram_rd_en,
+    output wire [RING_ADDR_W-1:0] ram_rd_addr,
+    input  wire [           38:0] ram_rd_data,
+    output wire                   pkt_wb_en,
+    output wire [RING_ADDR_W-1:0] pkt_wb_addr,
+    output wire [           31:0] pkt_wb_data,
+    output wire [           31:0] pkt_tdata,
+    output wire                   pkt_tuser,
+    output wire                   pkt_tlast,
+    output wire                   pkt_tvalid,
+    output wire [           55:0] pkt_seq_count,
+    output wire                   pkt_word_sent,
+    output wire                   pkt_packet_sent,
+    output wire                   pkt_corrected_event,
+    output wire                   pkt_uncorrectable_event,
+    output wire                   pkt_poisoned_event,
+    output wire                   pkt_parity_event,
+    output wire                   pkt_sending,
+    output wire [            4:0] pkt_send_tmr_fix
 );
 
   `include "mlg_cmp_params.vh"
 
-  localparam PTR_W = CMP_RING_ADDR_W + 1;
+  localparam PTR_W = RING_ADDR_W + 1;
   localparam HALF_W = 16;
   localparam KIND_W = 2;
   localparam [KIND_W-1:0] KIND_FIRST = 2'd0;
@@ -214,8 +216,8 @@ module mlg_cmp_send (
   wire                  pkt_walk_issue = ~pkt_issue_code & ~pkt_wb_pending_r & pkt_walk_inside;
 
   assign ram_rd_en = pkt_issue_code | pkt_walk_issue;
-  assign ram_rd_addr = pkt_issue_code ? pkt_rd_ptr[CMP_RING_ADDR_W-1:0] :
-      pkt_walk_ptr_r[CMP_RING_ADDR_W-1:0];
+  assign ram_rd_addr = pkt_issue_code ? pkt_rd_ptr[RING_ADDR_W-1:0] :
+      pkt_walk_ptr_r[RING_ADDR_W-1:0];
 
   // Read stage 1: the macro is reading
   reg [         KIND_W-1:0] pkt_s1_kind_r;
@@ -337,7 +339,7 @@ module mlg_cmp_send (
   end
 
   assign pkt_wb_en   = pkt_wb_write;
-  assign pkt_wb_addr = pkt_wb_addr_r[CMP_RING_ADDR_W-1:0];
+  assign pkt_wb_addr = pkt_wb_addr_r[RING_ADDR_W-1:0];
   assign pkt_wb_data = pkt_wb_data_r;
 
   // Poison of the packet in correction, known before its check slot
