@@ -19,7 +19,15 @@ module mlg_cmp_packet_chk (
     input logic        pkt_poisoned_event,
     input logic        pkt_packet_sent,
     input logic [ 3:0] pkt_count,
-    input logic        pkt_sending
+    input logic        pkt_sending,
+    input logic [31:0] pck_word_data,
+    input logic [ 8:0] pkt_wr_addr,
+    input logic [ 9:0] pkt_wr_ptr,
+    input logic [ 9:0] pkt_start_ptr,
+    input logic        pkt_issue_code,
+    input logic [ 9:0] pkt_rd_ptr,
+    input logic [ 8:0] pkt_wb_addr,
+    input logic        pkt_out_poison
 );
 
   localparam int FIRST_BOUND = 6;
@@ -89,6 +97,106 @@ module mlg_cmp_packet_chk (
   assert property (first_waiting && pkt_tvalid |-> pkt_tuser);
   c_first_word_at_bound :
   cover property (first_waiting && pkt_tvalid && pkt_tuser && first_age == FIRST_BOUND);
+
+  // Code words by ring address: written by the packer and not yet read by
+  // the packetizer, or given back by a drop
+  localparam int RING_WORDS = 512;
+  logic live[0:RING_WORDS-1];
+
+  // Addresses from the tile start to the write pointer, the word that comes
+  // with the drop end included
+  function automatic logic in_dropped_tile(int a);
+    int unsigned offset;
+    int unsigned span;
+    offset = (a + RING_WORDS - int'(pkt_start_ptr[8:0])) % RING_WORDS;
+    span   = int'(10'(pkt_wr_ptr - pkt_start_ptr)) + int'(pck_word_valid);
+    return offset < span;
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int a = 0; a < RING_WORDS; a++) live[a] <= 1'b0;
+    end else begin
+      if (pkt_issue_code) live[pkt_rd_ptr[8:0]] <= 1'b0;
+      if (pck_word_valid) live[pkt_wr_addr] <= 1'b1;
+      if (pck_end_valid && pck_end_drop) begin
+        for (int a = 0; a < RING_WORDS; a++) begin
+          if (in_dropped_tile(a)) live[a] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  a_no_overwrite :
+  assert property (pck_word_valid |-> !live[pkt_wr_addr]);
+  a_write_back_live :
+  assert property (pkt_wb_en |-> live[pkt_wb_addr]);
+
+  // Code words in order: the words of good tiles, each tile's count, and the
+  // words and count of the packet on the stream. A word that differs must
+  // end in a poisoned packet.
+  localparam int EXPECT_WORDS = 1024;
+  localparam int EXPECT_TILES = 16;
+  logic        [31:0] expect_word    [0:EXPECT_WORDS-1];
+  int unsigned        expect_count   [0:EXPECT_TILES-1];
+  int unsigned        word_head;
+  int unsigned        word_tail;
+  int unsigned        word_open;
+  int unsigned        tile_head;
+  int unsigned        tile_tail;
+  int unsigned        packet_words;
+  logic               packet_differs;
+  logic               code_accept;
+  logic               last_accept;
+  assign code_accept = pkt_tvalid && pkt_tready && !pkt_tlast && packet_words >= 4;
+  assign last_accept = pkt_tvalid && pkt_tready && pkt_tlast;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_head      <= 0;
+      word_tail      <= 0;
+      word_open      <= 0;
+      tile_head      <= 0;
+      tile_tail      <= 0;
+      packet_words   <= 0;
+      packet_differs <= 1'b0;
+    end else begin
+      if (pck_word_valid) expect_word[word_open%EXPECT_WORDS] <= pck_word_data;
+      if (pck_end_valid && pck_end_drop) begin
+        word_open <= word_tail;
+      end else if (pck_end_valid) begin
+        word_open <= word_open + int'(pck_word_valid);
+        word_tail <= word_open + int'(pck_word_valid);
+        expect_count[tile_tail%EXPECT_TILES] <= word_open + int'(pck_word_valid) - word_tail;
+        tile_tail <= tile_tail + 1;
+      end else begin
+        word_open <= word_open + int'(pck_word_valid);
+      end
+
+      if (pkt_tvalid && pkt_tready) begin
+        if (pkt_tlast) begin
+          packet_words   <= 0;
+          packet_differs <= 1'b0;
+          tile_head      <= tile_head + 1;
+        end else begin
+          packet_words <= packet_words + 1;
+        end
+      end
+      if (code_accept) begin
+        word_head <= word_head + 1;
+        if (pkt_tdata != expect_word[word_head%EXPECT_WORDS]) packet_differs <= 1'b1;
+      end
+    end
+  end
+
+  a_code_word_of_tile :
+  assert property (code_accept |-> word_head < word_tail);
+  a_packet_of_tile :
+  assert property (last_accept |-> tile_head < tile_tail);
+  a_packet_word_count :
+  assert property (last_accept |-> packet_words == 4 + expect_count[tile_head%EXPECT_TILES]);
+  a_changed_word_poisons :
+  assert property (last_accept && packet_differs |-> pkt_out_poison);
 
   // Ring writes
   a_word_count :
@@ -222,7 +330,15 @@ bind mlg_cmp_packet mlg_cmp_packet_chk u_packet_chk (
     .pkt_poisoned_event     (pkt_poisoned_event),
     .pkt_packet_sent        (pkt_packet_sent),
     .pkt_count              (u_queue.pkt_count),
-    .pkt_sending            (pkt_sending)
+    .pkt_sending            (pkt_sending),
+    .pck_word_data          (pck_word_data),
+    .pkt_wr_addr            (pkt_wr_addr),
+    .pkt_wr_ptr             (u_queue.pkt_wr_ptr),
+    .pkt_start_ptr          (u_queue.pkt_start_ptr),
+    .pkt_issue_code         (u_send.pkt_issue_code),
+    .pkt_rd_ptr             (u_send.pkt_rd_ptr),
+    .pkt_wb_addr            (pkt_wb_addr),
+    .pkt_out_poison         (u_send.pkt_out_poison_r)
 );
 
 bind mlg_cmp_queue mlg_cmp_queue_chk u_queue_chk (
