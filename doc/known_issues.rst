@@ -34,6 +34,10 @@ Checks not run or not complete
      - Proved on ``mlg_top`` for two channels at the small bank depth (``mlg_top_contain``), with the units that the property does not depend on cut free and APB at the core assumed to keep to its protocol. The default build is not proved.
    * - Fault-free TMR in the proofs
      - Every proof assumes that the TMR registers hold their value.
+   * - Compressor ring order
+     - ``mlg_cmp_ring_order`` is bounded to 18 cycles at a ring of 8 words with a tile limit of 2 words, which reaches no reuse of a ring address by a later tile, so the overwrite check is proved only for the first lap. Unbounded attempts with PDR were stopped undecided after four minutes at this size and five at a ring of 16 words. The packet unit takes the ring size and tile limit as parameters for this, with the specified 512 words and 99 words as defaults. The ring array is cut: reads of the watched address return its word with its check bits, and every other read returns free data, so ring upsets are not proved. The proof assumes one reset, admissions only in the cycle after a cycle with room, words and ends only of admitted tiles, and at most 2 words per tile. That every queued word is eventually sent is not proved, only that it leaves correctly when its packet is sent.
+   * - Compressor packer and first word
+     - ``mlg_cmp_packer_bits`` assumes one reset, pieces of 1 to 64 bits and at most 3168 code bits per tile, so the cut of a longer tile is proved only in simulation. ``mlg_cmp_first_word`` proves the packet unit's share of the first-word bound, 6 cycles from the packer's good end, with the ring array cut and one reset assumed. The whole 40-cycle bound from the tile's last beat on ``mlg_cmp_core`` is not proved.
    * - Coverage figures
      - Verilator counts statement blocks and branches, not every line, so continuous assignments are not measured and the coverage figure flatters the datapath. ``mlg_top`` and ``mlg_wrapper`` hold only continuous assignments and instances, so no point is counted in them.
    * - Netlist simulation scope

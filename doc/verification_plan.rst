@@ -213,5 +213,14 @@ Formal properties
    * - ``mlg_enc_weight_writers``
      - A host row write is never undone by the fill or a write-back, on ``mlg_enc_weights`` with one watched row that can take up to two upsets, the decoder replaced by its specified outcome
      - k-induction, k = 4
+   * - ``mlg_cmp_packer_bits``
+     - The compressor's packer loses, moves and duplicates no code bit: a watched bit position of a tile of at most 99 words leaves in its word at its place, or as a zero past the code, and every good end reports the tile's word count and code length
+     - k-induction, k = 2
+   * - ``mlg_cmp_first_word``
+     - A good end that finds the packet unit's queue empty and nothing being sent has its packet's first word presented no later than 6 cycles after its edge while ``pkt_tready`` is high. The ring array is cut.
+     - PDR, unbounded
+   * - ``mlg_cmp_ring_order``
+     - A watched code word is not overwritten before the packetizer reads it and leaves unchanged at its place in its own packet, after the packets queued ahead of it, at a ring of 8 words and a tile limit of 2 words under the admission contract. The ring array is cut.
+     - BMC, 18 cycles
 
-No false absence with the real memory is proved in one job for one band (``mlg_presence_memory``), and for every band in two parts: the memory keeps grant order with every requester in play, and learning control never loses a live signature against a memory that keeps it. Every legal slot table meets the spacing that the service jobs assume, because the legal rules are stricter. The simulation forms of the properties are in ``dv/assert/`` and run in the memory, learning control and scrubber unit tests and in every top-level test.
+No false absence with the real memory is proved in one job for one band (``mlg_presence_memory``), and for every band in two parts: the memory keeps grant order with every requester in play, and learning control never loses a live signature against a memory that keeps it. Every legal slot table meets the spacing that the service jobs assume, because the legal rules are stricter. The simulation forms of the properties are in ``dv/assert/`` and run in the memory, learning control and scrubber unit tests and in every top-level test. The compressor's proofs have theirs in the packer and packet unit checkers, which run in ``tb_cmp_coder`` and ``tb_cmp_packet``. There the packer's words are compared with every bit of the tile's code, and the packet unit's code words with every word of its good tiles, so a changed word must end in a poisoned packet.
