@@ -108,8 +108,10 @@ module mlg_cmp_packet_chk (
   function automatic logic in_dropped_tile(int a);
     int unsigned offset;
     int unsigned span;
+    logic [9:0] written;
+    written = pkt_wr_ptr - pkt_start_ptr;
     offset = (a + RING_WORDS - int'(pkt_start_ptr[8:0])) % RING_WORDS;
-    span   = int'(10'(pkt_wr_ptr - pkt_start_ptr)) + int'(pck_word_valid);
+    span = int'(written) + int'(pck_word_valid);
     return offset < span;
   endfunction
 
