@@ -4,28 +4,28 @@
 // that ends the tile, and per dropped tile. A job carries the run before its
 // block, the reference sample of the tile's first job and the tile's end.
 module mlg_cmp_coder (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        prd_valid,
-    input  wire [23:0] prd_delta,
-    input  wire [ 6:0] prd_index,
-    input  wire [11:0] prd_ref,
-    input  wire        prd_end_valid,
-    input  wire        prd_end_drop,
-    input  wire [31:0] prd_end_desc,
-    input  wire [15:0] prd_end_crc,
-    input  wire        pck_piece_ready,
-    output wire        cod_piece_valid,
-    output wire [63:0] cod_piece_data,
-    output wire [ 6:0] cod_piece_len,
-    output wire        cod_end_valid,
-    output wire        cod_end_drop,
-    output wire        cod_end_poison,
-    output wire [31:0] cod_end_desc,
-    output wire [15:0] cod_end_crc,
-    output wire        cod_parity_event,
-    output wire [ 1:0] cod_tmr_fix,
-    output wire        cod_busy
+    clk,
+    rst_n,
+    prd_valid,
+    prd_delta,
+    prd_index,
+    prd_ref,
+    prd_end_valid,
+    prd_end_drop,
+    prd_end_desc,
+    prd_end_crc,
+    pck_piece_ready,
+    cod_piece_valid,
+    cod_piece_data,
+    cod_piece_len,
+    cod_end_valid,
+    cod_end_drop,
+    cod_end_poison,
+    cod_end_desc,
+    cod_end_crc,
+    cod_parity_event,
+    cod_tmr_fix,
+    cod_busy
 );
 
   `include "mlg_cmp_params.vh"
@@ -36,11 +36,36 @@ module mlg_cmp_coder (
   localparam JOB_INDEX_W = CMP_QUEUE_INDEX_W;
   localparam JOB_COUNT_W = CMP_QUEUE_COUNT_W;
   localparam STORE_READ_W = CMP_TILE_SIZE * (CMP_DELTA_W + 1);
-  localparam SPLIT_COSTS_W = (CMP_K_MAX + 1) * 9;
+  localparam SPLIT_COSTS_W = (CMP_K_MAX + 1) * CMP_OPTION_COST_W;
+  localparam PAIR_W = CMP_PIX_PER_BEAT * CMP_DELTA_W;
+  localparam COD_TMR_W = 2;
 
-  wire [2:0] cod_beat = prd_index[2:0];
+  input wire clk;
+  input wire rst_n;
+  input wire prd_valid;
+  input wire [PAIR_W-1:0] prd_delta;
+  input wire [CMP_BEAT_INDEX_W-1:0] prd_index;
+  input wire [CMP_PIX_W-1:0] prd_ref;
+  input wire prd_end_valid;
+  input wire prd_end_drop;
+  input wire [CMP_DESC_W-1:0] prd_end_desc;
+  input wire [CMP_CRC_W-1:0] prd_end_crc;
+  input wire pck_piece_ready;
+  output wire cod_piece_valid;
+  output wire [CMP_PIECE_W-1:0] cod_piece_data;
+  output wire [CMP_PIECE_LEN_W-1:0] cod_piece_len;
+  output wire cod_end_valid;
+  output wire cod_end_drop;
+  output wire cod_end_poison;
+  output wire [CMP_DESC_W-1:0] cod_end_desc;
+  output wire [CMP_CRC_W-1:0] cod_end_crc;
+  output wire cod_parity_event;
+  output wire [COD_TMR_W-1:0] cod_tmr_fix;
+  output wire cod_busy;
+
+  wire [CMP_BLOCK_BEAT_W-1:0] cod_beat = prd_index[CMP_BLOCK_BEAT_W-1:0];
   wire cod_block_end = prd_valid & (cod_beat == 3'd7);
-  wire cod_first_block = prd_index[CMP_BEAT_INDEX_W-1:3] == {CMP_BLOCK_INDEX_W{1'b0}};
+  wire cod_first_block = prd_index[CMP_BEAT_INDEX_W-1:CMP_BLOCK_BEAT_W] == {CMP_BLOCK_INDEX_W{1'b0}};
 
   // Reference sample and good end fields
   reg [CMP_PIX_W-1:0] cod_ref_q;
@@ -94,7 +119,7 @@ module mlg_cmp_coder (
   // Costs and choice
   wire [SPLIT_COSTS_W-1:0] cst_split_costs;
   wire cst_done;
-  wire [8:0] cst_se_cost;
+  wire [CMP_OPTION_COST_W-1:0] cst_se_cost;
   wire cst_zero;
   wire [CMP_ID_W-1:0] sel_option;
   wire sel_tmr_fix;

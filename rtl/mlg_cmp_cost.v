@@ -3,20 +3,20 @@
 // because only costs up to that of no compression can win. All costs and the
 // all-zero flag are complete one cycle after the block's last beat.
 module mlg_cmp_cost (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        prd_valid,
-    input  wire [23:0] prd_delta,
-    input  wire [ 2:0] prd_beat,
-    output wire [98:0] cst_split_costs,
-    output wire        cst_done,
-    output wire [ 8:0] cst_se_cost,
-    output wire        cst_zero
+    clk,
+    rst_n,
+    prd_valid,
+    prd_delta,
+    prd_beat,
+    cst_split_costs,
+    cst_done,
+    cst_se_cost,
+    cst_zero
 );
 
   `include "mlg_cmp_params.vh"
 
-  localparam SAT_W = 9;
+  localparam SAT_W = CMP_OPTION_COST_W;
   localparam [SAT_W-1:0] SAT_MAX = {SAT_W{1'b1}};
   localparam SPLIT_OPTIONS = CMP_K_MAX + 1;
   localparam PAIR_SUM_W = CMP_DELTA_W + 1;
@@ -24,6 +24,17 @@ module mlg_cmp_cost (
   localparam [SAT_W-1:0] FS_BASE = 9'd20;
   localparam [SAT_W-1:0] SPLIT_STEP = 9'd16;
   localparam [SAT_W-1:0] SE_BASE = 9'd13;
+  localparam PAIR_W = CMP_PIX_PER_BEAT * CMP_DELTA_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire prd_valid;
+  input wire [PAIR_W-1:0] prd_delta;
+  input wire [CMP_BLOCK_BEAT_W-1:0] prd_beat;
+  output wire [SPLIT_OPTIONS * SAT_W-1:0] cst_split_costs;
+  output wire cst_done;
+  output wire [SAT_W-1:0] cst_se_cost;
+  output wire cst_zero;
 
   // Saturating add of a beat's contribution
   function [SAT_W-1:0] sat_add;

@@ -7,32 +7,32 @@
 // A block without compression sends its first three values with the head and
 // the rest in three pieces. The end marker goes with the job's last piece.
 module mlg_cmp_form (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         job_valid,
-    input  wire         job_ref_flag,
-    input  wire [ 11:0] job_ref,
-    input  wire [  4:0] job_run,
-    input  wire         job_block,
-    input  wire         job_end,
-    input  wire         job_drop,
-    output wire         frm_job_pop,
-    input  wire [  3:0] sel_option,
-    input  wire [207:0] sto_read_values,
-    input  wire [ 31:0] end_desc,
-    input  wire [ 15:0] end_crc,
-    input  wire         pck_piece_ready,
-    output wire         cod_piece_valid,
-    output wire [ 63:0] cod_piece_data,
-    output wire [  6:0] cod_piece_len,
-    output wire         cod_end_valid,
-    output wire         cod_end_drop,
-    output wire         cod_end_poison,
-    output wire [ 31:0] cod_end_desc,
-    output wire [ 15:0] cod_end_crc,
-    output wire         cod_parity_event,
-    output wire         frm_tmr_fix,
-    output wire         frm_busy
+    clk,
+    rst_n,
+    job_valid,
+    job_ref_flag,
+    job_ref,
+    job_run,
+    job_block,
+    job_end,
+    job_drop,
+    frm_job_pop,
+    sel_option,
+    sto_read_values,
+    end_desc,
+    end_crc,
+    pck_piece_ready,
+    cod_piece_valid,
+    cod_piece_data,
+    cod_piece_len,
+    cod_end_valid,
+    cod_end_drop,
+    cod_end_poison,
+    cod_end_desc,
+    cod_end_crc,
+    cod_parity_event,
+    frm_tmr_fix,
+    frm_busy
 );
 
   `include "mlg_cmp_params.vh"
@@ -60,6 +60,33 @@ module mlg_cmp_form (
   localparam HEAD_RAW_W = HEAD_VALUES * CMP_DELTA_W;
   localparam [LEN_W-1:0] HEAD_RAW_LEN = HEAD_RAW_W;
   localparam [FS_LEN_W-1:0] RAW_TAIL_BITS = (VALUES - HEAD_VALUES) * CMP_DELTA_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire job_valid;
+  input wire job_ref_flag;
+  input wire [CMP_PIX_W-1:0] job_ref;
+  input wire [RUN_W-1:0] job_run;
+  input wire job_block;
+  input wire job_end;
+  input wire job_drop;
+  output wire frm_job_pop;
+  input wire [CMP_ID_W-1:0] sel_option;
+  input wire [VALUES * ENTRY_W-1:0] sto_read_values;
+  input wire [CMP_DESC_W-1:0] end_desc;
+  input wire [CMP_CRC_W-1:0] end_crc;
+  input wire pck_piece_ready;
+  output wire cod_piece_valid;
+  output wire [CMP_PIECE_W-1:0] cod_piece_data;
+  output wire [CMP_PIECE_LEN_W-1:0] cod_piece_len;
+  output wire cod_end_valid;
+  output wire cod_end_drop;
+  output wire cod_end_poison;
+  output wire [CMP_DESC_W-1:0] cod_end_desc;
+  output wire [CMP_CRC_W-1:0] cod_end_crc;
+  output wire cod_parity_event;
+  output wire frm_tmr_fix;
+  output wire frm_busy;
 
   // Steps of a job
   localparam STEP_W = 3;

@@ -1,16 +1,21 @@
 // Second extension index of one pair (u, v): gamma = (u + v)(u + v + 1) / 2 + v,
 // valid while u + v is below 32, which gam_big flags otherwise.
 module mlg_cmp_gamma (
-    input  wire [11:0] gam_left,
-    input  wire [11:0] gam_right,
-    output wire [ 9:0] gam_value,
-    output wire        gam_big
+    gam_left,
+    gam_right,
+    gam_value,
+    gam_big
 );
 
   `include "mlg_cmp_params.vh"
 
   localparam SMALL_W = 5;
   localparam GAMMA_W = 10;
+
+  input wire [CMP_DELTA_W-1:0] gam_left;
+  input wire [CMP_DELTA_W-1:0] gam_right;
+  output wire [GAMMA_W-1:0] gam_value;
+  output wire gam_big;
 
   wire [  SMALL_W:0] gam_small_sum = {1'b0, gam_left[SMALL_W-1:0]} + {1'b0, gam_right[SMALL_W-1:0]};
   reg  [GAMMA_W-1:0] gam_triangle;

@@ -6,43 +6,43 @@
 module mlg_cmp_host #(
     parameter COD_FIX_W = 1
 ) (
-    input  wire                 clk,
-    input  wire                 rst_n,
-    input  wire [         11:0] apb_paddr,
-    input  wire                 apb_psel,
-    input  wire                 apb_penable,
-    input  wire                 apb_pwrite,
-    input  wire [         31:0] apb_pwdata,
-    input  wire [          3:0] apb_pstrb,
-    input  wire [          2:0] apb_pprot,
-    output wire [         31:0] apb_prdata,
-    output wire                 apb_pready,
-    output wire                 apb_pslverr,
-    input  wire                 ing_tile_accepted,
-    input  wire [          8:0] ing_drop_event,
-    input  wire                 ing_busy,
-    input  wire                 cod_parity_event,
-    input  wire [COD_FIX_W-1:0] cod_tmr_fix,
-    input  wire                 cod_busy,
-    input  wire                 pck_overrun_event,
-    input  wire                 pck_busy,
-    input  wire                 pkt_word_sent,
-    input  wire                 pkt_packet_sent,
-    input  wire                 pkt_corrected_event,
-    input  wire                 pkt_uncorrectable_event,
-    input  wire                 pkt_poisoned_event,
-    input  wire                 pkt_parity_event,
-    input  wire [         15:0] pkt_tmr_fix,
-    input  wire                 pkt_busy,
-    input  wire [         55:0] pkt_seq_count,
-    input  wire                 pkt_tvalid,
-    input  wire                 pkt_tready,
-    input  wire                 wrp_force,
-    output wire                 cfg_enable,
-    output wire [          3:0] cfg_channel_mask,
-    output wire [         43:0] cfg_apid,
-    output wire                 irq_error,
-    output wire                 irq_event
+    clk,
+    rst_n,
+    apb_paddr,
+    apb_psel,
+    apb_penable,
+    apb_pwrite,
+    apb_pwdata,
+    apb_pstrb,
+    apb_pprot,
+    apb_prdata,
+    apb_pready,
+    apb_pslverr,
+    ing_tile_accepted,
+    ing_drop_event,
+    ing_busy,
+    cod_parity_event,
+    cod_tmr_fix,
+    cod_busy,
+    pck_overrun_event,
+    pck_busy,
+    pkt_word_sent,
+    pkt_packet_sent,
+    pkt_corrected_event,
+    pkt_uncorrectable_event,
+    pkt_poisoned_event,
+    pkt_parity_event,
+    pkt_tmr_fix,
+    pkt_busy,
+    pkt_seq_count,
+    pkt_tvalid,
+    pkt_tready,
+    wrp_force,
+    cfg_enable,
+    cfg_channel_mask,
+    cfg_apid,
+    irq_error,
+    irq_event
 );
 
   `include "mlg_cmp_params.vh"
@@ -57,6 +57,46 @@ module mlg_cmp_host #(
   localparam CNT_LOW_W = 16;
   localparam MASK_W = CMP_CHANNELS;
   localparam [MASK_W-1:0] MASK_RESET = 4'hF;
+  localparam STRB_W = 4;
+  localparam PROT_W = 3;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [CMP_REG_ADDR_W-1:0] apb_paddr;
+  input wire apb_psel;
+  input wire apb_penable;
+  input wire apb_pwrite;
+  input wire [DATA_W-1:0] apb_pwdata;
+  input wire [STRB_W-1:0] apb_pstrb;
+  input wire [PROT_W-1:0] apb_pprot;
+  output wire [DATA_W-1:0] apb_prdata;
+  output wire apb_pready;
+  output wire apb_pslverr;
+  input wire ing_tile_accepted;
+  input wire [CMP_DROP_KINDS-1:0] ing_drop_event;
+  input wire ing_busy;
+  input wire cod_parity_event;
+  input wire [COD_FIX_W-1:0] cod_tmr_fix;
+  input wire cod_busy;
+  input wire pck_overrun_event;
+  input wire pck_busy;
+  input wire pkt_word_sent;
+  input wire pkt_packet_sent;
+  input wire pkt_corrected_event;
+  input wire pkt_uncorrectable_event;
+  input wire pkt_poisoned_event;
+  input wire pkt_parity_event;
+  input wire [PKT_FIX_W-1:0] pkt_tmr_fix;
+  input wire pkt_busy;
+  input wire [CMP_CHANNELS * CMP_SEQ_W-1:0] pkt_seq_count;
+  input wire pkt_tvalid;
+  input wire pkt_tready;
+  input wire wrp_force;
+  output wire cfg_enable;
+  output wire [MASK_W-1:0] cfg_channel_mask;
+  output wire [CMP_CHANNELS * CMP_APID_W-1:0] cfg_apid;
+  output wire irq_error;
+  output wire irq_event;
 
   // Counters, in register order from TILES_ACCEPTED, then the drop counters
   localparam CNT_TILES = 0;

@@ -5,28 +5,28 @@
 // tile never gets more than 99 words: the words after that are dropped and
 // its end reports the cut.
 module mlg_cmp_packer (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        cod_piece_valid,
-    input  wire [63:0] cod_piece_data,
-    input  wire [ 6:0] cod_piece_len,
-    input  wire        cod_end_valid,
-    input  wire        cod_end_drop,
-    input  wire        cod_end_poison,
-    input  wire [31:0] cod_end_desc,
-    input  wire [15:0] cod_end_crc,
-    output wire        pck_piece_ready,
-    output wire        pck_word_valid,
-    output wire [31:0] pck_word_data,
-    output wire        pck_end_valid,
-    output wire        pck_end_drop,
-    output wire        pck_end_poison,
-    output wire [ 6:0] pck_end_words,
-    output wire [15:0] pck_end_bits,
-    output wire [31:0] pck_end_desc,
-    output wire [15:0] pck_end_crc,
-    output wire        pck_overrun_event,
-    output wire        pck_busy
+    clk,
+    rst_n,
+    cod_piece_valid,
+    cod_piece_data,
+    cod_piece_len,
+    cod_end_valid,
+    cod_end_drop,
+    cod_end_poison,
+    cod_end_desc,
+    cod_end_crc,
+    pck_piece_ready,
+    pck_word_valid,
+    pck_word_data,
+    pck_end_valid,
+    pck_end_drop,
+    pck_end_poison,
+    pck_end_words,
+    pck_end_bits,
+    pck_end_desc,
+    pck_end_crc,
+    pck_overrun_event,
+    pck_busy
 );
 
   `include "mlg_cmp_params.vh"
@@ -40,6 +40,29 @@ module mlg_cmp_packer (
   localparam [CMP_TILE_WORDS_W-1:0] WORD_LIMIT = CMP_TILE_MAX_WORDS;
   localparam [CMP_CODE_BITS_W-1:0] CUT_BITS = CMP_CUT_CODE_BITS;
   localparam [CMP_CODE_BITS_W-1:0] BITS_MAX = {CMP_CODE_BITS_W{1'b1}};
+
+  input wire clk;
+  input wire rst_n;
+  input wire cod_piece_valid;
+  input wire [CMP_PIECE_W-1:0] cod_piece_data;
+  input wire [CMP_PIECE_LEN_W-1:0] cod_piece_len;
+  input wire cod_end_valid;
+  input wire cod_end_drop;
+  input wire cod_end_poison;
+  input wire [CMP_DESC_W-1:0] cod_end_desc;
+  input wire [CMP_CRC_W-1:0] cod_end_crc;
+  output wire pck_piece_ready;
+  output wire pck_word_valid;
+  output wire [CMP_WORD_W-1:0] pck_word_data;
+  output wire pck_end_valid;
+  output wire pck_end_drop;
+  output wire pck_end_poison;
+  output wire [CMP_TILE_WORDS_W-1:0] pck_end_words;
+  output wire [CMP_CODE_BITS_W-1:0] pck_end_bits;
+  output wire [CMP_DESC_W-1:0] pck_end_desc;
+  output wire [CMP_CRC_W-1:0] pck_end_crc;
+  output wire pck_overrun_event;
+  output wire pck_busy;
 
   // Accumulator and tile state
   reg [ACC_W-1:0] pck_acc_q;

@@ -7,34 +7,34 @@ module mlg_cmp_packet #(
     parameter RING_ADDR_W = 9,
     parameter TILE_WORDS  = 99
 ) (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        pck_word_valid,
-    input  wire [31:0] pck_word_data,
-    input  wire        pck_end_valid,
-    input  wire        pck_end_drop,
-    input  wire        pck_end_poison,
-    input  wire [ 6:0] pck_end_words,
-    input  wire [15:0] pck_end_bits,
-    input  wire [31:0] pck_end_desc,
-    input  wire [15:0] pck_end_crc,
-    input  wire        ing_admit,
-    input  wire [43:0] cfg_apid,
-    input  wire        pkt_tready,
-    output wire        pkt_room,
-    output wire [31:0] pkt_tdata,
-    output wire        pkt_tuser,
-    output wire        pkt_tlast,
-    output wire        pkt_tvalid,
-    output wire [55:0] pkt_seq_count,
-    output wire        pkt_word_sent,
-    output wire        pkt_packet_sent,
-    output wire        pkt_corrected_event,
-    output wire        pkt_uncorrectable_event,
-    output wire        pkt_poisoned_event,
-    output wire        pkt_parity_event,
-    output wire [15:0] pkt_tmr_fix,
-    output wire        pkt_busy
+    clk,
+    rst_n,
+    pck_word_valid,
+    pck_word_data,
+    pck_end_valid,
+    pck_end_drop,
+    pck_end_poison,
+    pck_end_words,
+    pck_end_bits,
+    pck_end_desc,
+    pck_end_crc,
+    ing_admit,
+    cfg_apid,
+    pkt_tready,
+    pkt_room,
+    pkt_tdata,
+    pkt_tuser,
+    pkt_tlast,
+    pkt_tvalid,
+    pkt_seq_count,
+    pkt_word_sent,
+    pkt_packet_sent,
+    pkt_corrected_event,
+    pkt_uncorrectable_event,
+    pkt_poisoned_event,
+    pkt_parity_event,
+    pkt_tmr_fix,
+    pkt_busy
 );
 
   `include "mlg_cmp_params.vh"
@@ -42,6 +42,36 @@ module mlg_cmp_packet #(
   localparam PTR_W = RING_ADDR_W + 1;
   localparam QUEUE_FIX_W = 11;
   localparam SEND_FIX_W = 5;
+  localparam PKT_TMR_W = QUEUE_FIX_W + SEND_FIX_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire pck_word_valid;
+  input wire [CMP_WORD_W-1:0] pck_word_data;
+  input wire pck_end_valid;
+  input wire pck_end_drop;
+  input wire pck_end_poison;
+  input wire [CMP_TILE_WORDS_W-1:0] pck_end_words;
+  input wire [CMP_CODE_BITS_W-1:0] pck_end_bits;
+  input wire [CMP_DESC_W-1:0] pck_end_desc;
+  input wire [CMP_CRC_W-1:0] pck_end_crc;
+  input wire ing_admit;
+  input wire [CMP_CHANNELS * CMP_APID_W-1:0] cfg_apid;
+  input wire pkt_tready;
+  output wire pkt_room;
+  output wire [CMP_WORD_W-1:0] pkt_tdata;
+  output wire pkt_tuser;
+  output wire pkt_tlast;
+  output wire pkt_tvalid;
+  output wire [CMP_CHANNELS * CMP_SEQ_W-1:0] pkt_seq_count;
+  output wire pkt_word_sent;
+  output wire pkt_packet_sent;
+  output wire pkt_corrected_event;
+  output wire pkt_uncorrectable_event;
+  output wire pkt_poisoned_event;
+  output wire pkt_parity_event;
+  output wire [PKT_TMR_W-1:0] pkt_tmr_fix;
+  output wire pkt_busy;
 
   // Queue and ring write pointer
   wire                        pkt_take;

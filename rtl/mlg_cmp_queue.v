@@ -8,32 +8,32 @@ module mlg_cmp_queue #(
     parameter RING_ADDR_W = 9,
     parameter TILE_WORDS  = 99
 ) (
-    input  wire                   clk,
-    input  wire                   rst_n,
-    input  wire                   pck_word_valid,
-    input  wire                   pck_end_valid,
-    input  wire                   pck_end_drop,
-    input  wire                   pck_end_poison,
-    input  wire [           15:0] pck_end_bits,
-    input  wire [           31:0] pck_end_desc,
-    input  wire [           15:0] pck_end_crc,
-    input  wire                   ing_admit,
-    input  wire                   pkt_take,
-    input  wire                   pkt_release,
-    output wire                   pkt_room,
-    output wire [RING_ADDR_W-1:0] pkt_wr_addr,
-    output wire [  RING_ADDR_W:0] pkt_tile_start,
-    output wire                   pkt_pending,
-    output wire [            1:0] pkt_next_channel,
-    output wire [  RING_ADDR_W:0] pkt_next_start,
-    output wire [            6:0] pkt_next_words,
-    output wire [           31:0] pkt_next_desc,
-    output wire [           15:0] pkt_next_bits,
-    output wire [           15:0] pkt_next_crc,
-    output wire                   pkt_next_poison,
-    output wire                   pkt_next_parity_error,
-    output wire                   pkt_queue_busy,
-    output wire [           10:0] pkt_queue_tmr_fix
+    clk,
+    rst_n,
+    pck_word_valid,
+    pck_end_valid,
+    pck_end_drop,
+    pck_end_poison,
+    pck_end_bits,
+    pck_end_desc,
+    pck_end_crc,
+    ing_admit,
+    pkt_take,
+    pkt_release,
+    pkt_room,
+    pkt_wr_addr,
+    pkt_tile_start,
+    pkt_pending,
+    pkt_next_channel,
+    pkt_next_start,
+    pkt_next_words,
+    pkt_next_desc,
+    pkt_next_bits,
+    pkt_next_crc,
+    pkt_next_poison,
+    pkt_next_parity_error,
+    pkt_queue_busy,
+    pkt_queue_tmr_fix
 );
 
   `include "mlg_cmp_params.vh"
@@ -51,6 +51,34 @@ module mlg_cmp_queue #(
   localparam [HELD_W-1:0] RING_WORDS = 1 << RING_ADDR_W;
   localparam [HELD_W-1:0] RESERVE_WORDS = TILE_WORDS;
   localparam [QPTR_W:0] QUEUE_PLACES = CMP_QUEUE_DEPTH;
+  localparam QUEUE_FIX_W = FIX_ENTRY0 + CMP_QUEUE_DEPTH;
+
+  input wire clk;
+  input wire rst_n;
+  input wire pck_word_valid;
+  input wire pck_end_valid;
+  input wire pck_end_drop;
+  input wire pck_end_poison;
+  input wire [CMP_CODE_BITS_W-1:0] pck_end_bits;
+  input wire [CMP_DESC_W-1:0] pck_end_desc;
+  input wire [CMP_CRC_W-1:0] pck_end_crc;
+  input wire ing_admit;
+  input wire pkt_take;
+  input wire pkt_release;
+  output wire pkt_room;
+  output wire [RING_ADDR_W-1:0] pkt_wr_addr;
+  output wire [RING_ADDR_W:0] pkt_tile_start;
+  output wire pkt_pending;
+  output wire [CMP_CHANNEL_W-1:0] pkt_next_channel;
+  output wire [RING_ADDR_W:0] pkt_next_start;
+  output wire [CMP_TILE_WORDS_W-1:0] pkt_next_words;
+  output wire [CMP_DESC_W-1:0] pkt_next_desc;
+  output wire [CMP_CODE_BITS_W-1:0] pkt_next_bits;
+  output wire [CMP_CRC_W-1:0] pkt_next_crc;
+  output wire pkt_next_poison;
+  output wire pkt_next_parity_error;
+  output wire pkt_queue_busy;
+  output wire [QUEUE_FIX_W-1:0] pkt_queue_tmr_fix;
 
   // Ring write pointer and tile start
   wire [2*PTR_W-1:0] pkt_ring_q;

@@ -5,19 +5,19 @@
 // four group winners again the same way, so only two compares lie in series.
 // The winner of a block with a nonzero value is held in a TMR register.
 module mlg_cmp_select (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire [98:0] cst_split_costs,
-    input  wire        cst_done,
-    input  wire [ 8:0] cst_se_cost,
-    input  wire        cst_zero,
-    output wire [ 3:0] sel_option,
-    output wire        sel_tmr_fix
+    clk,
+    rst_n,
+    cst_split_costs,
+    cst_done,
+    cst_se_cost,
+    cst_zero,
+    sel_option,
+    sel_tmr_fix
 );
 
   `include "mlg_cmp_params.vh"
 
-  localparam COST_W = 9;
+  localparam COST_W = CMP_OPTION_COST_W;
   localparam SPLIT_OPTIONS = CMP_K_MAX + 1;
   localparam CANDIDATES = SPLIT_OPTIONS + 2;
   localparam GROUP_W = 4;
@@ -26,6 +26,15 @@ module mlg_cmp_select (
   localparam [COST_W-1:0] NO_COMP_COST = CMP_NO_COMP_BITS;
   localparam [COST_W-1:0] UNUSED_COST = {COST_W{1'b1}};
   localparam [CMP_ID_W-1:0] SE_CODE = 4'b0000;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [SPLIT_OPTIONS * COST_W-1:0] cst_split_costs;
+  input wire cst_done;
+  input wire [COST_W-1:0] cst_se_cost;
+  input wire cst_zero;
+  output wire [CMP_ID_W-1:0] sel_option;
+  output wire sel_tmr_fix;
 
   // First of four with the lowest cost, one-hot
   function [GROUP_W-1:0] first_lowest;

@@ -9,42 +9,42 @@
 module mlg_cmp_send #(
     parameter RING_ADDR_W = 9
 ) (
-    input  wire                   clk,
-    input  wire                   rst_n,
-    input  wire [           43:0] cfg_apid,
-    input  wire                   pkt_tready,
-    input  wire                   pck_word_valid,
-    input  wire                   pkt_pending,
-    input  wire [            1:0] pkt_next_channel,
-    input  wire [  RING_ADDR_W:0] pkt_next_start,
-    input  wire [            6:0] pkt_next_words,
-    input  wire [           31:0] pkt_next_desc,
-    input  wire [           15:0] pkt_next_bits,
-    input  wire [           15:0] pkt_next_crc,
-    input  wire                   pkt_next_poison,
-    input  wire                   pkt_next_parity_error,
-    input  wire [  RING_ADDR_W:0] pkt_tile_start,
-    output wire                   pkt_take,
-    output wire                   pkt_release,
-    output wire                   ram_rd_en,
-    output wire [RING_ADDR_W-1:0] ram_rd_addr,
-    input  wire [           38:0] ram_rd_data,
-    output wire                   pkt_wb_en,
-    output wire [RING_ADDR_W-1:0] pkt_wb_addr,
-    output wire [           31:0] pkt_wb_data,
-    output wire [           31:0] pkt_tdata,
-    output wire                   pkt_tuser,
-    output wire                   pkt_tlast,
-    output wire                   pkt_tvalid,
-    output wire [           55:0] pkt_seq_count,
-    output wire                   pkt_word_sent,
-    output wire                   pkt_packet_sent,
-    output wire                   pkt_corrected_event,
-    output wire                   pkt_uncorrectable_event,
-    output wire                   pkt_poisoned_event,
-    output wire                   pkt_parity_event,
-    output wire                   pkt_sending,
-    output wire [            4:0] pkt_send_tmr_fix
+    clk,
+    rst_n,
+    cfg_apid,
+    pkt_tready,
+    pck_word_valid,
+    pkt_pending,
+    pkt_next_channel,
+    pkt_next_start,
+    pkt_next_words,
+    pkt_next_desc,
+    pkt_next_bits,
+    pkt_next_crc,
+    pkt_next_poison,
+    pkt_next_parity_error,
+    pkt_tile_start,
+    pkt_take,
+    pkt_release,
+    ram_rd_en,
+    ram_rd_addr,
+    ram_rd_data,
+    pkt_wb_en,
+    pkt_wb_addr,
+    pkt_wb_data,
+    pkt_tdata,
+    pkt_tuser,
+    pkt_tlast,
+    pkt_tvalid,
+    pkt_seq_count,
+    pkt_word_sent,
+    pkt_packet_sent,
+    pkt_corrected_event,
+    pkt_uncorrectable_event,
+    pkt_poisoned_event,
+    pkt_parity_event,
+    pkt_sending,
+    pkt_send_tmr_fix
 );
 
   `include "mlg_cmp_params.vh"
@@ -74,6 +74,44 @@ module mlg_cmp_send #(
   localparam [1:0] SEQ_FLAGS = 2'b11;
   localparam [HALF_W-1:0] LENGTH_BASE = 4 * (CMP_HEADER_WORDS + 1) - 7;
   localparam FIRST_POISON_BIT = CMP_CHANNEL_W;
+  localparam SEND_FIX_W = FIX_SEQ0 + CMP_CHANNELS;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [CMP_CHANNELS * CMP_APID_W-1:0] cfg_apid;
+  input wire pkt_tready;
+  input wire pck_word_valid;
+  input wire pkt_pending;
+  input wire [CMP_CHANNEL_W-1:0] pkt_next_channel;
+  input wire [RING_ADDR_W:0] pkt_next_start;
+  input wire [CMP_TILE_WORDS_W-1:0] pkt_next_words;
+  input wire [CMP_DESC_W-1:0] pkt_next_desc;
+  input wire [CMP_CODE_BITS_W-1:0] pkt_next_bits;
+  input wire [CMP_CRC_W-1:0] pkt_next_crc;
+  input wire pkt_next_poison;
+  input wire pkt_next_parity_error;
+  input wire [RING_ADDR_W:0] pkt_tile_start;
+  output wire pkt_take;
+  output wire pkt_release;
+  output wire ram_rd_en;
+  output wire [RING_ADDR_W-1:0] ram_rd_addr;
+  input wire [CMP_RING_CODE_W-1:0] ram_rd_data;
+  output wire pkt_wb_en;
+  output wire [RING_ADDR_W-1:0] pkt_wb_addr;
+  output wire [CMP_WORD_W-1:0] pkt_wb_data;
+  output wire [CMP_WORD_W-1:0] pkt_tdata;
+  output wire pkt_tuser;
+  output wire pkt_tlast;
+  output wire pkt_tvalid;
+  output wire [CMP_CHANNELS * CMP_SEQ_W-1:0] pkt_seq_count;
+  output wire pkt_word_sent;
+  output wire pkt_packet_sent;
+  output wire pkt_corrected_event;
+  output wire pkt_uncorrectable_event;
+  output wire pkt_poisoned_event;
+  output wire pkt_parity_event;
+  output wire pkt_sending;
+  output wire [SEND_FIX_W-1:0] pkt_send_tmr_fix;
 
   // CRC-16 of one word, MSB first
   function [CMP_CRC_W-1:0] crc_word;

@@ -2,19 +2,28 @@
 // value of column c of the block in half h, with an even parity bit in bit 12.
 // Each beat writes one pair, and the former reads a whole half at once.
 module mlg_cmp_store (
-    input  wire         clk,
-    input  wire         sto_write,
-    input  wire         sto_write_half,
-    input  wire [  2:0] sto_write_pair,
-    input  wire [ 23:0] sto_write_delta,
-    input  wire         sto_read_half,
-    output wire [207:0] sto_read_values
+    clk,
+    sto_write,
+    sto_write_half,
+    sto_write_pair,
+    sto_write_delta,
+    sto_read_half,
+    sto_read_values
 );
 
   `include "mlg_cmp_params.vh"
 
   localparam ENTRY_W = CMP_DELTA_W + 1;
   localparam ENTRIES = 2 * CMP_TILE_SIZE;
+  localparam PAIR_W = CMP_PIX_PER_BEAT * CMP_DELTA_W;
+
+  input wire clk;
+  input wire sto_write;
+  input wire sto_write_half;
+  input wire [CMP_BLOCK_BEAT_W-1:0] sto_write_pair;
+  input wire [PAIR_W-1:0] sto_write_delta;
+  input wire sto_read_half;
+  output wire [CMP_TILE_SIZE * ENTRY_W-1:0] sto_read_values;
 
   // Test hook: upsets are injected into store_q
   reg [ENTRY_W-1:0] store_q[0:ENTRIES-1];

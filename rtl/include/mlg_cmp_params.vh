@@ -11,6 +11,7 @@ localparam CMP_BEAT_INDEX_W = 7;
 localparam CMP_BEATS_PER_BLOCK = 8;
 localparam CMP_BLOCKS_PER_TILE = 16;
 localparam CMP_BLOCK_INDEX_W = 4;
+localparam CMP_BLOCK_BEAT_W = CMP_BEAT_INDEX_W - CMP_BLOCK_INDEX_W;
 localparam [CMP_PIX_W-1:0] CMP_PIX_MAX = 12'd4095;
 
 // Descriptor fields
@@ -43,6 +44,7 @@ localparam [CMP_ID_W-1:0] CMP_ID_FS = 4'b0001;
 localparam [CMP_ID_W-1:0] CMP_ID_NO_COMP = 4'b1111;
 localparam CMP_NO_COMP_BITS = 196;
 localparam CMP_BLOCK_MAX_BITS = 217;
+localparam CMP_OPTION_COST_W = 9;
 localparam CMP_COST_W = 16;
 
 // Code, pieces and words
