@@ -67,10 +67,10 @@ module mlg_cmp_queue #(
   input wire pkt_release;
   output wire pkt_room;
   output wire [RING_ADDR_W-1:0] pkt_wr_addr;
-  output wire [RING_ADDR_W:0] pkt_tile_start;
+  output wire [PTR_W-1:0] pkt_tile_start;
   output wire pkt_pending;
   output wire [CMP_CHANNEL_W-1:0] pkt_next_channel;
-  output wire [RING_ADDR_W:0] pkt_next_start;
+  output wire [PTR_W-1:0] pkt_next_start;
   output wire [CMP_TILE_WORDS_W-1:0] pkt_next_words;
   output wire [CMP_DESC_W-1:0] pkt_next_desc;
   output wire [CMP_CODE_BITS_W-1:0] pkt_next_bits;

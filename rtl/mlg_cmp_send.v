@@ -83,14 +83,14 @@ module mlg_cmp_send #(
   input wire pck_word_valid;
   input wire pkt_pending;
   input wire [CMP_CHANNEL_W-1:0] pkt_next_channel;
-  input wire [RING_ADDR_W:0] pkt_next_start;
+  input wire [PTR_W-1:0] pkt_next_start;
   input wire [CMP_TILE_WORDS_W-1:0] pkt_next_words;
   input wire [CMP_DESC_W-1:0] pkt_next_desc;
   input wire [CMP_CODE_BITS_W-1:0] pkt_next_bits;
   input wire [CMP_CRC_W-1:0] pkt_next_crc;
   input wire pkt_next_poison;
   input wire pkt_next_parity_error;
-  input wire [RING_ADDR_W:0] pkt_tile_start;
+  input wire [PTR_W-1:0] pkt_tile_start;
   output wire pkt_take;
   output wire pkt_release;
   output wire ram_rd_en;
