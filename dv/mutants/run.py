@@ -17,6 +17,8 @@ import argparse
 import concurrent.futures
 import os
 import re
+import select
+import shlex
 import shutil
 import signal
 import subprocess
@@ -31,6 +33,59 @@ EQUIV_DIR = "dv/mutants/equiv"
 INCLUDE_DIR = "rtl/include"
 
 print_lock = threading.Lock()
+
+
+class Slots:
+    """Job slots of a calling make -j: the one this run was started in, and
+    tokens from make's jobserver for every further command. Without a
+    jobserver each worker thread runs its commands freely."""
+
+    def __init__(self):
+        self.lock = threading.Lock()
+        self.own_free = True
+        self.read_fd = self.write_fd = None
+        for flag in shlex.split(os.environ.get("MAKEFLAGS", "")):
+            if flag.startswith("--jobserver-auth=fifo:"):
+                try:
+                    self.read_fd = self.write_fd = os.open(flag.split(":", 1)[1], os.O_RDWR | os.O_NONBLOCK)
+                except OSError:
+                    pass
+            elif flag.startswith("--jobserver-auth="):
+                try:
+                    fds = [int(fd) for fd in flag.split("=", 1)[1].split(",")]
+                    for fd in fds:
+                        os.fstat(fd)
+                    self.read_fd, self.write_fd = fds
+                except (ValueError, OSError):
+                    pass
+
+    def take(self):
+        """Wait for a slot and return its token, None for this run's own."""
+        if self.read_fd is None:
+            return None
+        while True:
+            with self.lock:
+                if self.own_free:
+                    self.own_free = False
+                    return None
+            # Poll, so that the own slot is taken as soon as it frees
+            if select.select([self.read_fd], [], [], 0.2)[0]:
+                try:
+                    token = os.read(self.read_fd, 1)
+                except BlockingIOError:
+                    continue
+                if token:
+                    return token
+
+    def give(self, token):
+        if token is None:
+            with self.lock:
+                self.own_free = True
+        else:
+            os.write(self.write_fd, token)
+
+
+slots = Slots()
 
 
 def say(text):
@@ -74,17 +129,21 @@ def judge(test, status, log):
 
 def run(command, cwd, log, timeout):
     """Exit status and seconds of a command, status None after a time-out."""
-    start = time.monotonic()
-    with open(log, "w") as handle:
-        process = subprocess.Popen(command, shell=True, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
-                                   start_new_session=True)
-        try:
-            status = process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            status = None
-    return status, time.monotonic() - start
+    token = slots.take()
+    try:
+        start = time.monotonic()
+        with open(log, "w") as handle:
+            process = subprocess.Popen(command, shell=True, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
+                                       start_new_session=True)
+            try:
+                status = process.wait(timeout=timeout)
+            except subprocess.TimeoutExpired:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+                status = None
+        return status, time.monotonic() - start
+    finally:
+        slots.give(token)
 
 
 def fill(template, **values):
