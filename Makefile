@@ -38,7 +38,7 @@ TEST_SEED ?= 1
 TEST_TIMEOUT ?= 1200
 MODEL_TIMEOUT ?= 300
 
-.PHONY: all lint elab synth pnr test test-top test-results formal mutants model format format-check check-tools clean FORCE
+.PHONY: all synth pnr test-results model format format-check check-tools clean FORCE
 .DELETE_ON_ERROR:
 
 all: lint test elab
@@ -53,6 +53,7 @@ check-tools:
 
 # Lint
 
+LINT_DIR := $(BUILD_DIR)/lint
 ifneq ($(LINT_TOP),)
 LINT_JOBS := $(BUILDS:%=lint-build-%)
 ELAB_JOBS := $(BUILDS:%=elab-build-%)
@@ -61,23 +62,19 @@ LINT_JOBS := $(RTL_MODULES:%=lint-module-%)
 ELAB_JOBS := $(RTL_MODULES:%=elab-module-%)
 endif
 
-lint: $(LINT_JOBS)
-	@echo "lint passed: $(LINT_JOBS:lint-%=%)"
+# $(call LINT_CMD,file list,top,more files for slang)
+LINT_CMD = $(VERILATOR_LINT) -f $(1) --top-module $(2) 2>&1 | grep -v '^- ' ; [ $${PIPESTATUS[0]} -eq 0 ] && \
+	$(SLANG_LINT) -f $(1) $(3) --top $(2)
 
 lint-build-%: FORCE
 	@echo "lint $* build, top $(LINT_TOP)"
-	@$(VERILATOR_LINT) -f rtl/build_$*.f --top-module $(LINT_TOP) 2>&1 | grep -v '^- ' ; exit $${PIPESTATUS[0]}
-	@$(SLANG_LINT) -f rtl/build_$*.f $(ASSERT_FILES) --top $(LINT_TOP)
+	@$(call LINT_CMD,rtl/build_$*.f,$(LINT_TOP),$(ASSERT_FILES))
 
 lint-module-%: FORCE
 	@echo "lint $*"
-	@$(VERILATOR_LINT) -f $(RTL_LIST) --top-module $* 2>&1 | grep -v '^- ' ; exit $${PIPESTATUS[0]}
-	@$(SLANG_LINT) -f $(RTL_LIST) --top $*
+	@$(call LINT_CMD,$(RTL_LIST),$*,)
 
 # Synthesis lint
-
-elab: $(ELAB_JOBS)
-	@echo "elab passed: $(ELAB_JOBS:elab-%=%)"
 
 elab-build-%: FORCE
 	@echo "elab $* build, top $(LINT_TOP)"
@@ -86,6 +83,22 @@ elab-build-%: FORCE
 elab-module-%: FORCE
 	@echo "elab $*"
 	@$(call SYNTH_LINT_CMD,$*,$(RTL_LIST))
+
+# Each lint and elab job of make lint and make elab keeps its output in a log
+# beside its result, and the summary shows the logs of the failed ones.
+$(LINT_DIR)/%.result: FORCE
+	@mkdir -p $(@D)
+	@log=$(@D)/$*.log; \
+	$(MAKE) --no-print-directory -s $* > $$log 2>&1; \
+	status=$$?; \
+	if [ $$status -eq 0 ]; then echo "PASS $*"; else printf 'FAIL %s: exit status %s\n' $* $$status; fi >> $$log; \
+	$(call JUDGE,$*,$$status,$$log,$@)
+
+# $(call LINT_SUMMARY,goal,jobs)
+LINT_SUMMARY = for job in $(2); do \
+	  grep -qx PASS $(LINT_DIR)/$$job.result 2> /dev/null || { echo "$$job:"; tail -n 30 $(LINT_DIR)/$$job.log 2> /dev/null; }; \
+	done; \
+	$(call SUMMARIZE,$(2:%=$(LINT_DIR)/%.result)) && echo "$(1) passed: $(2:$(1)-%=%)"
 
 # Synthesis
 #
@@ -181,8 +194,9 @@ $(PNR_DIR)/%.result: FORCE
 # the file list dv/tests/unit/tb_NAME.f beside it. It passes when the
 # simulator exits 0 and the log holds the line "PASS tb_NAME".
 # Top-level tests are added by dv/harness/harness.mk: each name in TOP_TESTS
-# runs the command TOP_TEST_CMD_<name> and passes on exit 0 with the line
-# "PASS <name>". TOP_TEST_DEPS are built first.
+# passes on exit 0 with the line "PASS <name>". A name without a rule of its
+# own runs the command TOP_TEST_CMD_<name> after TOP_TEST_DEPS are built.
+# The harness tests have their own rules, which make coverage shares.
 
 TEST_DIR := $(BUILD_DIR)/test
 KNOWN_FAILURES := dv/tests/known_failures.txt
@@ -244,17 +258,6 @@ echo "$$passed passed, $$failed failed"; \
 [ $$failed -eq 0 ] && [ $$((passed + known)) -gt 0 ]
 endef
 
-test:
-	@rm -rf $(TEST_DIR)
-	@$(MAKE) --no-print-directory -k -j$(JOBS) test-results || true
-	@$(if $(TOP_TESTS),,echo "no top-level tests are listed")
-	@$(call SUMMARIZE,$(UNIT_RESULTS) $(TOP_RESULTS))
-
-test-top:
-	@rm -rf $(TEST_DIR)/top
-	@$(if $(TOP_RESULTS),$(MAKE) --no-print-directory -k -j$(JOBS) $(TOP_RESULTS) || true)
-	@$(call SUMMARIZE,$(TOP_RESULTS))
-
 # Formal proofs
 #
 # Every dv/formal/NAME.sby runs with all its tasks under build/formal. A proof
@@ -269,10 +272,11 @@ FORMAL_HELD_OUT :=
 FORMAL_PROOFS := $(filter-out $(FORMAL_HELD_OUT),$(basename $(notdir $(sort $(wildcard dv/formal/*.sby)))))
 FORMAL_TIMEOUT ?= 900
 
-formal:
-	@rm -rf $(FORMAL_DIR)
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(FORMAL_PROOFS:%=$(FORMAL_DIR)/%.result) || true
-	@$(call SUMMARIZE,$(FORMAL_PROOFS:%=$(FORMAL_DIR)/%.result))
+# The longest proofs, started first
+FORMAL_FIRST := mlg_memory_service_channels mlg_enc_maps_order mlg_presence_memory mlg_memory_service_host \
+	mlg_top_contain
+FORMAL_RESULTS := $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,$(filter $(FORMAL_PROOFS),$(FORMAL_FIRST)) \
+	$(filter-out $(FORMAL_FIRST),$(FORMAL_PROOFS))))
 
 $(FORMAL_DIR)/%.result: dv/formal/%.sby FORCE
 	@mkdir -p $(@D)
@@ -302,11 +306,19 @@ MUTANT_DIR := $(BUILD_DIR)/mutants
 MUTANT_FLAGS ?=
 SBY ?= sby
 
-mutants:
-	@dv/mutants/run.py --build $(MUTANT_DIR) --jobs $(JOBS) --test-timeout $(TEST_TIMEOUT) \
+MUTANT_RESULT := $(MUTANT_DIR)/mutants.result
+
+# The run shares the job slots of the calling make through its jobserver.
+$(MUTANT_RESULT): FORCE
+	@mkdir -p $(@D)
+	@log=$(@D)/mutants.log; \
+	dv/mutants/run.py --build $(MUTANT_DIR) --jobs $(JOBS) --test-timeout $(TEST_TIMEOUT) \
 	  --sim '$(call SIM_CMD,{list},{tb},$(TEST_SEED))' \
 	  --lint '$(VERILATOR) --lint-only -Wno-fatal -f {list} --top-module {top}' \
-	  --prove '$(SBY) -f {sby}' $(MUTANT_FLAGS)
+	  --prove '$(SBY) -f {sby}' $(MUTANT_FLAGS) > $$log 2>&1; \
+	status=$$?; \
+	if [ $$status -eq 0 ]; then echo "PASS mutants" >> $$log; fi; \
+	$(call JUDGE,mutants,$$status,$$log,$@)
 
 # Murphi models
 
@@ -329,6 +341,81 @@ $(MODEL_DIR)/%.result: dv/model/murphi/%.m FORCE
 	elif [ $$status -eq 124 ]; then printf '\nFAIL %s: time limit of %s s\n' $* $(MODEL_TIMEOUT); \
 	else printf '\nFAIL %s: exit status %s\n' $* $$status; fi >> $$log; \
 	$(call JUDGE,$*,$$status,$$log,$@)
+
+# Check goals
+#
+# The goals lint, elab, formal, mutants, coverage, test and test-top each
+# give the results of their jobs in CHECK_JOBS_<goal>, the commands that clear
+# their old results in CHECK_CLEAR_<goal>, and a recipe that judges them. The
+# goals of one command run all their jobs together in one make of JOBS slots,
+# in two lanes that share the slots: one starts the harness runs and other
+# long jobs, longest first, as soon as their builds are done, and the other
+# runs the rest, formal proofs first. A single make would start a job whose
+# build has just finished only after every other job that can run. Each goal
+# then prints its summary in the order given and fails on its own results,
+# and a failed goal does not stop the ones after it.
+
+CHECK_GOALS := lint elab formal mutants coverage test test-top
+CHECK_ASKED ?= $(filter $(CHECK_GOALS),$(patsubst all,lint test elab,$(or $(MAKECMDGOALS),all)))
+ifneq ($(CHECK_ASKED),)
+MAKEFLAGS += -k
+endif
+
+CHECK_JOBS_lint := $(LINT_JOBS:%=$(LINT_DIR)/%.result)
+CHECK_JOBS_elab := $(ELAB_JOBS:%=$(LINT_DIR)/%.result)
+CHECK_JOBS_formal := $(FORMAL_RESULTS)
+CHECK_JOBS_mutants := $(MUTANT_RESULT)
+CHECK_JOBS_coverage := $(COVERAGE_RESULTS)
+CHECK_JOBS_test := $(UNIT_RESULTS) $(TOP_RESULTS)
+CHECK_JOBS_test-top := $(TOP_RESULTS)
+
+CHECK_CLEAR_lint := rm -f $(CHECK_JOBS_lint) $(CHECK_JOBS_lint:.result=.log)
+CHECK_CLEAR_elab := rm -f $(CHECK_JOBS_elab) $(CHECK_JOBS_elab:.result=.log)
+CHECK_CLEAR_formal := rm -rf $(FORMAL_DIR)
+CHECK_CLEAR_mutants := rm -f $(MUTANT_RESULT) $(MUTANT_RESULT:.result=.log)
+CHECK_CLEAR_coverage := $(COVERAGE_CLEAR)
+CHECK_CLEAR_test := rm -rf $(TEST_DIR)
+CHECK_CLEAR_test-top := rm -rf $(TEST_DIR)/top
+
+CHECK_ALL := $(foreach goal,$(CHECK_ASKED),$(CHECK_JOBS_$(goal)))
+CHECK_LONG := $(filter $(CHECK_ALL),$(HARNESS_FIRST_RESULTS) $(COVERAGE_FIRST_RESULTS) $(HARNESS_RESULTS))
+CHECK_REST := $(filter-out $(CHECK_LONG),$(filter $(CHECK_ALL),$(FORMAL_RESULTS) $(MUTANT_RESULT)) $(CHECK_ALL))
+
+.PHONY: $(CHECK_GOALS) check-jobs check-lane-long check-lane-rest
+
+check-jobs:
+	@$(foreach goal,$(CHECK_ASKED),$(CHECK_CLEAR_$(goal));)
+	@echo "running $(words $(sort $(CHECK_ALL))) jobs of $(CHECK_ASKED) in $(JOBS) slots"
+	@$(MAKE) --no-print-directory -j$(JOBS) CHECK_ASKED="$(CHECK_ASKED)" check-lane-long check-lane-rest || true
+
+check-lane-long:
+	+@$(if $(CHECK_LONG),$(MAKE) --no-print-directory $(CHECK_LONG) || true,:)
+
+check-lane-rest:
+	+@$(if $(CHECK_REST),$(MAKE) --no-print-directory $(CHECK_REST) || true,:)
+
+lint: check-jobs
+	@$(call LINT_SUMMARY,lint,$(LINT_JOBS))
+
+elab: check-jobs
+	@$(call LINT_SUMMARY,elab,$(ELAB_JOBS))
+
+formal: check-jobs
+	@$(call SUMMARIZE,$(FORMAL_RESULTS))
+
+mutants: check-jobs
+	@grep -v "^PASS mutants$$" $(MUTANT_RESULT:.result=.log) 2> /dev/null || true
+	@$(call SUMMARIZE,$(MUTANT_RESULT))
+
+coverage: check-jobs
+	@$(COVERAGE_REPORT_CMD)
+
+test: check-jobs
+	@$(if $(TOP_TESTS),,echo "no top-level tests are listed")
+	@$(call SUMMARIZE,$(UNIT_RESULTS) $(TOP_RESULTS))
+
+test-top: check-jobs
+	@$(call SUMMARIZE,$(TOP_RESULTS))
 
 # Formatting
 
