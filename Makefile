@@ -345,15 +345,17 @@ $(MODEL_DIR)/%.result: dv/model/murphi/%.m FORCE
 # Check goals
 #
 # The goals lint, elab, formal, mutants, coverage, test and test-top each
-# give the results of their jobs in CHECK_JOBS_<goal>, the commands that clear
-# their old results in CHECK_CLEAR_<goal>, and a recipe that judges them. The
-# goals of one command run all their jobs together in one make of JOBS slots,
-# in two lanes that share the slots: one starts the harness runs and other
-# long jobs, longest first, as soon as their builds are done, and the other
-# runs the rest, formal proofs first. A single make would start a job whose
-# build has just finished only after every other job that can run. Each goal
-# then prints its summary in the order given and fails on its own results,
-# and a failed goal does not stop the ones after it.
+# give the results of their jobs in CHECK_JOBS_<goal>, what those need built
+# first in CHECK_BUILDS_<goal>, the commands that clear their old results in
+# CHECK_CLEAR_<goal>, and a recipe that judges them. The goals of one command
+# run all their jobs together on JOBS slots. The builds of the long jobs come
+# first, beside lint and elab, so that the long jobs can start at once. Then
+# two lanes share the slots: one runs the harness and other long tests,
+# longest first, and the other the rest, formal proofs first. Within one make
+# a job whose build has just finished would start only after every other job
+# that can run. Each goal then prints its summary in the order given and
+# fails on its own results, and a failed goal does not stop the ones after
+# it.
 
 CHECK_GOALS := lint elab formal mutants coverage test test-top
 CHECK_ASKED ?= $(filter $(CHECK_GOALS),$(patsubst all,lint test elab,$(or $(MAKECMDGOALS),all)))
@@ -369,6 +371,12 @@ CHECK_JOBS_coverage := $(COVERAGE_RESULTS)
 CHECK_JOBS_test := $(UNIT_RESULTS) $(TOP_RESULTS)
 CHECK_JOBS_test-top := $(TOP_RESULTS)
 
+CHECK_BUILDS_lint := $(CHECK_JOBS_lint)
+CHECK_BUILDS_elab := $(CHECK_JOBS_elab)
+CHECK_BUILDS_coverage := $(HARNESS_INSTRUMENTED_BINARIES) $(COVERAGE_UNIT_LONG:%=$(COVERAGE_DIR)/unit/%/Vtb)
+CHECK_BUILDS_test := $(HARNESS_INSTRUMENTED_BINARIES) $(TOP_TEST_DEPS)
+CHECK_BUILDS_test-top := $(CHECK_BUILDS_test)
+
 CHECK_CLEAR_lint := rm -f $(CHECK_JOBS_lint) $(CHECK_JOBS_lint:.result=.log)
 CHECK_CLEAR_elab := rm -f $(CHECK_JOBS_elab) $(CHECK_JOBS_elab:.result=.log)
 CHECK_CLEAR_formal := rm -rf $(FORMAL_DIR)
@@ -377,15 +385,23 @@ CHECK_CLEAR_coverage := $(COVERAGE_CLEAR)
 CHECK_CLEAR_test := rm -rf $(TEST_DIR)
 CHECK_CLEAR_test-top := rm -rf $(TEST_DIR)/top
 
-CHECK_ALL := $(foreach goal,$(CHECK_ASKED),$(CHECK_JOBS_$(goal)))
-CHECK_LONG := $(filter $(CHECK_ALL),$(HARNESS_FIRST_RESULTS) $(COVERAGE_FIRST_RESULTS) $(HARNESS_RESULTS))
-CHECK_REST := $(filter-out $(CHECK_LONG),$(filter $(CHECK_ALL),$(FORMAL_RESULTS) $(MUTANT_RESULT)) $(CHECK_ALL))
+# Words in their first order, each once
+unique = $(if $(1),$(firstword $(1)) $(call unique,$(filter-out $(firstword $(1)),$(1))))
+
+CHECK_ALL := $(call unique,$(foreach goal,$(CHECK_ASKED),$(CHECK_JOBS_$(goal))))
+CHECK_BUILDS := $(call unique,$(foreach goal,$(filter-out lint elab,$(CHECK_ASKED)) $(filter lint elab,$(CHECK_ASKED)), \
+	$(CHECK_BUILDS_$(goal))))
+CHECK_LONG := $(call unique,$(filter $(CHECK_ALL),$(HARNESS_FIRST_RESULTS) $(COVERAGE_FIRST_RESULTS) \
+	$(HARNESS_RESULTS)))
+CHECK_REST := $(call unique,$(filter-out $(CHECK_LONG) $(CHECK_BUILDS),$(filter $(CHECK_ALL),$(FORMAL_RESULTS) \
+	$(MUTANT_RESULT)) $(CHECK_ALL)))
 
 .PHONY: $(CHECK_GOALS) check-jobs check-lane-long check-lane-rest
 
 check-jobs:
 	@$(foreach goal,$(CHECK_ASKED),$(CHECK_CLEAR_$(goal));)
-	@echo "running $(words $(sort $(CHECK_ALL))) jobs of $(CHECK_ASKED) in $(JOBS) slots"
+	@echo "running $(words $(CHECK_ALL)) jobs of $(CHECK_ASKED) in $(JOBS) slots"
+	@$(if $(CHECK_BUILDS),$(MAKE) --no-print-directory -j$(JOBS) CHECK_ASKED="$(CHECK_ASKED)" $(CHECK_BUILDS) || true)
 	@$(MAKE) --no-print-directory -j$(JOBS) CHECK_ASKED="$(CHECK_ASKED)" check-lane-long check-lane-rest || true
 
 check-lane-long:

@@ -95,10 +95,11 @@ HARNESS_INSTRUMENTED = $(COVERAGE_DIR)/harness/$(1)/harness
 HARNESS_RUN_TIMEOUT = $$(( $(TEST_TIMEOUT) < $(COVERAGE_TIMEOUT) ? $(TEST_TIMEOUT) : $(COVERAGE_TIMEOUT) ))
 
 # Filled by the registrations: every test name, the results of every run, the
-# results to start first, and the uninstrumented binaries
+# results to start first, and the binaries
 HARNESS_TOP_TESTS :=
 HARNESS_RESULTS :=
 HARNESS_FIRST_RESULTS :=
+HARNESS_INSTRUMENTED_BINARIES :=
 HARNESS_BINARIES :=
 
 # $(call HARNESS_BUILD_RULES,harness,build)
@@ -143,6 +144,7 @@ $$(foreach t,$$($(1)_TESTS_$(2)),$$(eval TOP_TEST_CMD_$$(t)_$(2) := $(HARNESS_OU
   +seed=$$(HARNESS_SEED) +verilator+seed+$$(HARNESS_SEED) +verilator+rand+reset+2))
 HARNESS_TOP_TESTS += $$($(1)_TESTS_$(2):%=%_$(2))
 HARNESS_RESULTS += $$($(2)_RESULTS)
+HARNESS_INSTRUMENTED_BINARIES += $(call HARNESS_INSTRUMENTED,$(2))
 HARNESS_BINARIES += $(HARNESS_OUT)/$(2)/harness
 endef
 
