@@ -163,7 +163,10 @@ def prepare(row, folder):
     with open(os.path.join(TEST_DIR, row["test"] + ".f")) as handle:
         entries = [s for s in (line.split("//")[0].strip() for line in handle) if s]
     sources = [e for e in entries if not e.startswith(("+", "-"))]
-    for path in sources + [os.path.join(TEST_DIR, row["test"] + ext) for ext in (".f", ".sv")]:
+    # The headers beside C sources, which the list does not name
+    headers = sorted({os.path.join(os.path.dirname(s), name) for s in sources if s.endswith((".c", ".cpp"))
+                      for name in os.listdir(os.path.dirname(s) or ".") if name.endswith(".h")})
+    for path in sources + headers + [os.path.join(TEST_DIR, row["test"] + ext) for ext in (".f", ".sv")]:
         os.makedirs(os.path.join(folder, os.path.dirname(path)), exist_ok=True)
         shutil.copy2(path, os.path.join(folder, path))
     for entry in (e for e in entries if e.startswith("+incdir+")):
