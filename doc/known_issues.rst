@@ -82,6 +82,6 @@ Weaknesses found by review and tests
    * - Conv2 time per tile
      - A tile's result is ready 73 cycles after its start, and every map read that waits behind a front-end write adds one, against a limit of 80. The checker asserts the limit, and no test has come near it.
    * - CI run time
-     - A clean run of ``.ci/run`` takes about 45 to 50 minutes on eight cores, above the half hour the requirements give, mostly in ``make coverage``, whose instrumented builds run the long tests (``scrub_pass_time``, ``sequence_wrap``, ``tb_encoder``) for several minutes each under a limit of their own of 900 s. ``scrub_pass_time_default`` takes about 5 minutes even alone (314 s measured), past the former 300 s wall-clock limit of ``make test``, so that limit is now 1,200 s. Each test keeps its own cycle watchdog.
+     - ``bash .ci/run`` runs ``make check-tools`` and then ``make lint elab formal mutants coverage test``, whose goals share one schedule on all cores, with every harness test run once on the instrumented build for both ``make test`` and ``make coverage``. Its clean run used 8,186 CPU seconds (7,894 user and 292 system), which puts a run on eight cores of its own at about 20 minutes, an estimate that was not measured. The longest chain is the instrumented default harness build (210 s) followed by ``scrub_pass_time_default`` (406 CPU seconds alone). The only clean run, on eight cores that other work shared at a load of 10 to 26, took 45 minutes at three cores on average, and in it ``scrub_pass_time_default``, ``sequence_wrap_small`` (900 s limit of a harness run) and ``mlg_enc_maps_order`` (900 s limit of a proof) were stopped by their wall-clock limits after getting about a third of a core, so ``make formal``, ``make coverage`` and ``make test`` failed. Alone on the same builds the two harness tests passed in 557 s and 635 s. The run is within the half hour only on a machine that it does not share.
    * - Long top-level test
-     - ``sequence_wrap_small`` runs 4.2 million cycles, about 150 s, to reach the wrap of the 14-bit sequence count.
+     - ``sequence_wrap_small`` runs 4.2 million cycles to reach the wrap of the 14-bit sequence count, 461 CPU seconds on the instrumented small build, which leaves little margin under the 900 s limit of a harness run on a loaded machine.

@@ -24,7 +24,7 @@ Where tests live
    * - ``dv/tests/known_failures.txt``
      - Tests that fail today, each with its reason
 
-``make test`` runs the unit and top-level tests on fixed seeds and prints one line per test and a closing count. ``make model`` runs the Murphi models.
+``make test`` runs the unit and top-level tests on fixed seeds and prints one line per test and a closing count. The top-level tests run on a build of the harness with Verilator's coverage counters, once for both ``make test`` and ``make coverage``, so that the longest of them, such as the full scrub pass, run only once in CI. The counters change no result. ``make model`` runs the Murphi models.
 
 Cover points
 ------------
