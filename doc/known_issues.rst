@@ -82,6 +82,6 @@ Weaknesses found by review and tests
    * - Conv2 time per tile
      - A tile's result is ready 73 cycles after its start, and every map read that waits behind a front-end write adds one, against a limit of 80. The checker asserts the limit, and no test has come near it.
    * - CI run time
-     - ``bash .ci/run`` runs ``make check-tools`` and then ``make lint elab formal mutants coverage test``, whose goals share one schedule on all cores, with every harness test run once on the instrumented build for both ``make test`` and ``make coverage``. Its clean run used 8,186 CPU seconds (7,894 user and 292 system), which puts a run on eight cores of its own at about 20 minutes, an estimate that was not measured. The longest chain is the instrumented default harness build (210 s) followed by ``scrub_pass_time_default`` (406 CPU seconds alone). The only clean run, on eight cores that other work shared at a load of 10 to 26, took 45 minutes at three cores on average, and in it ``scrub_pass_time_default``, ``sequence_wrap_small`` (900 s limit of a harness run) and ``mlg_enc_maps_order`` (900 s limit of a proof) were stopped by their wall-clock limits after getting about a third of a core, so ``make formal``, ``make coverage`` and ``make test`` failed. Alone on the same builds the two harness tests passed in 557 s and 635 s. The run is within the half hour only on a machine that it does not share.
+     - ``bash .ci/run`` runs ``make check-tools`` and then ``make lint elab formal mutants coverage test``, whose goals share one schedule on all cores, with every harness test run once on the instrumented build for both ``make test`` and ``make coverage``. Its clean run used 8,307 CPU seconds (8,025 user and 282 system), which puts a run on eight cores of its own at about 20 minutes, an estimate that was not measured. The longest chain is the instrumented default harness build (about 200 s) followed by ``scrub_pass_time_default`` (406 CPU seconds alone). That clean run, on eight cores that other work shared at a load of 11 to 13, took 27 minutes at 5.1 cores on average and passed every check, with ``scrub_pass_time_default`` and ``sequence_wrap_small`` at 588 s and 676 s of their 900 s limit. An earlier run at a load of 10 to 26 took 45 minutes, and in it those two tests and the proof ``mlg_enc_maps_order`` were stopped by their 900 s limits after getting about a third of a core. The run is within the half hour only on a machine that it does not share.
    * - Long top-level test
      - ``sequence_wrap_small`` runs 4.2 million cycles to reach the wrap of the 14-bit sequence count, 461 CPU seconds on the instrumented small build, which leaves little margin under the 900 s limit of a harness run on a loaded machine.
