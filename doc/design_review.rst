@@ -221,34 +221,34 @@ The architecture was reviewed before any RTL was written, by reviewers who saw o
      - A smooth row coded with k = 0 (Σδ = 20, 40 bits) has bit 11 of one stored δ flipped, and the former emits a 2,050-bit sequence. The tile grows to about 155 words against its 99-word reservation, the packer overruns a queued packet in the ring, and that packet leaves with a valid error control word. A flipped option ID does the same.
      - Serious
      - The chosen option is TMR-held (at the choice and in the former), a block whose stored δ fail parity is coded with no compression, and the packer cuts a code after 99 words. Each case poisons the packet.
-     - ``cmp_store_parity`` (parity errors in the block store under traffic), ``cmp_tmr_upsets`` (one copy of each option register flipped), ``tb_cmp_coder`` (parity errors, option copies flipped, and a forced overrun of the reservation with the next tile checked word for word).
+     - ``store_parity_cmp`` (parity errors in the block store under traffic), ``tmr_upsets_cmp`` (one copy of each option register flipped), ``tb_cmp_coder`` (parity errors, option copies flipped, and a forced overrun of the reservation with the next tile checked word for word).
    * - C3
      - With entries 2 to 5 complete, the queue's read pointer flips from 2 to 6, the queue looks empty, four packets are never sent, admission reuses their entries, and every later header goes out over another packet's code words with a valid error control word. A complete flag flipped early sends a partial packet.
      - Serious
      - The queue pointers, the open-tile count and each entry's valid flag, channel, ring start address and word count are TMR, and each packet starts at its entry's own start address.
-     - ``cmp_tmr_upsets`` (one copy of each TMR register of the queue, the packetizer and the host flipped under traffic with the output held off, every packet equal to the model), ``tb_cmp_packet``.
+     - ``tmr_upsets_cmp`` (one copy of each TMR register of the queue, the packetizer and the host flipped under traffic with the output held off, every packet equal to the model), ``tb_cmp_packet``.
    * - C4
      - The descriptor's fields filled all 32 bits, so the reserved-bit error could never occur.
      - Minor
      - The frame count field holds the low 12 bits of the detector's count, which leaves two reserved bits that must be zero.
-     - ``cmp_malformed`` (each reserved bit set), ``tb_cmp_ingest``.
+     - ``malformed_cmp`` (each reserved bit set), ``tb_cmp_ingest``.
    * - C5
      - W_SAFE forced ``pkt_tready`` low, so the hold-off count kept running and test mode raised a false hold-off event.
      - Minor
      - The count stops while W_SAFE forces the handshakes.
-     - ``cmp_wsafe_traffic`` (W_SAFE held past the hold-off limit), ``tb_cmp_host``.
+     - ``wsafe_traffic_cmp`` (W_SAFE held past the hold-off limit), ``tb_cmp_host``.
    * - C6
      - With upsets every 10,000 cycles, two land in one of the 512 ring words after about 3 ms, so a long hold-off poisons packets that only had single upsets.
      - Minor
      - While the packetizer does not read, the read port walks the waiting words and writes corrected ones back in cycles that the packer leaves free, counting each correction once.
-     - ``cmp_scrub_holdoff`` (a hold-off of several frames with upsets every 10,000 cycles, every packet sent unpoisoned, every correction counted once), ``tb_cmp_packet``.
+     - ``scrub_holdoff_cmp`` (a hold-off of several frames with upsets every 10,000 cycles, every packet sent unpoisoned, every correction counted once), ``tb_cmp_packet``.
    * - C7
      - The entry's channel had parity only. A flip sends a poisoned packet under another channel's APID and sequence count.
      - Minor
      - The channel is TMR-held with the entry's other control fields.
-     - ``cmp_tmr_upsets``.
+     - ``tmr_upsets_cmp``.
    * - C8
      - A tile whose last beat is in but whose code is still in the pipeline was both in progress and queued, so the point at which a disable cuts was ambiguous.
      - Minor
      - A tile whose last beat was accepted before the edge that clears ENABLE, or at it, is sent. Beats discarded after setting ENABLE again, before the next descriptor, are not counted as malformed.
-     - ``cmp_disable_cut`` (ENABLE cleared at every cycle from a tile's last beat to its first packet word, and set again in mid-tile), ``tb_cmp_ingest``.
+     - ``disable_cut_cmp`` (ENABLE cleared at every cycle from a tile's last beat to its first packet word, and set again in mid-tile), ``tb_cmp_ingest``.

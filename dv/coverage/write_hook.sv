@@ -11,4 +11,3 @@ module mlg_coverage_write_hook;
 
 endmodule
 
-bind mlg_core mlg_coverage_write_hook u_coverage_write_hook ();

@@ -1,4 +1,4 @@
-// Hook to the independent packet decoder, when it is part of the build
+// Hook to the independent packet decoder
 #pragma once
 
 #include <array>

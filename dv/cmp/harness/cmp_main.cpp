@@ -25,7 +25,7 @@ int main(int argc, char** argv) {
   for (const auto& t : registry())
     if (t.name == name) test = &t;
   if (!test) {
-    std::printf("FAIL cmp_%s: no such test\n", name.c_str());
+    std::printf("FAIL %s_cmp: no such test\n", name.c_str());
     return 1;
   }
 
@@ -49,9 +49,9 @@ int main(int argc, char** argv) {
   }
   if (reason.empty()) {
     std::printf("%llu cycles\n", static_cast<unsigned long long>(cycles));
-    std::printf("PASS cmp_%s\n", name.c_str());
+    std::printf("PASS %s_cmp\n", name.c_str());
     return 0;
   }
-  std::printf("FAIL cmp_%s: %s\n", name.c_str(), reason.c_str());
+  std::printf("FAIL %s_cmp: %s\n", name.c_str(), reason.c_str());
   return 1;
 }
