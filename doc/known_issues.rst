@@ -14,9 +14,9 @@ Layout and sign-off
    * - Layout
      - ``mlg_top`` is laid out whole in both builds. The small build meets the layout criteria of ``make pnr``. Not run: DRC with the IHP KLayout deck, LVS, and a check that every SRAM supply pin reaches the power grid. The equivalence proof of the routed netlist treats registers as free and does not check the crossings between ``wrck`` and ``clk``, so it says nothing about the TMR copies or the synchronizers.
    * - Default build misses 96 MHz
-     - The last layout of the default build, with the pending stores in macros, missed the slow corner by 0.400 ns on one path, from the encoder front end's busy state (``fe_hold_valid_r`` of channel 2) through the APB refusal logic into ``apb_pslverr`` (``make pnr PNR_BUILD=default``). The layout before it missed by 0.041 ns on the same kind of path, and the first by 0.670 ns on such a path from the bank pipelines. The APB port now takes every refusal at the end of the setup phase from host flip-flops and drives PREADY, PSLVERR and PRDATA from flip-flops, so no path runs from a unit into an APB output. In synthesis the worst APB path, from ``apb_paddr`` into the read data register, now has +0.175 ns by the layout estimate. The layout has not been run again, so the build is not known to meet 96 MHz. Every net was routed with no router DRC violation, and hold and the fast corner were met. The equivalence proof of the routed default netlist did not run, because the layout check stopped first.
+     - The layout of the default build misses the slow corner by 0.113 ns at two endpoints, on a path inside the encoder front end of channel 0 into ``cv1_row_sum_s2`` of conv1, whose last net needs a slew buffer of 0.84 ns (``make pnr PNR_BUILD=default``: 402,094 cells, 52 SRAM macros, every net routed, 0 router DRC violations, fast-corner setup +4.455 ns, hold +0.156 ns and +0.070 ns). This is the layout after the APB port took every refusal in the setup phase from flip-flops, which removed the path into ``apb_pslverr`` that the three layouts before it missed on (by 0.670 ns, 0.041 ns and 0.400 ns, the last with the pending store in macros). After those attempts the miss is listed here rather than chased further. The fix is to split the conv1 row sum over one more stage. The equivalence proof of the routed default netlist did not run, because the layout check stops first.
    * - Timing margin
-     - Synthesis of the default build misses its layout estimate by 0.011 ns on a path inside the hasher (``hsh_full_r`` into the accumulator of channel 3, 43 levels), so ``make synth`` fails. The run before the last one-line change to the APB front end left +0.059 ns on the same kind of hasher path, and the design before the APB change +0.005 ns, so this path sits at the limit and moves with unrelated changes of the netlist. Fast-corner hold slack ends at +0.04 ns in the default build, below the 0.2 ns margin that hold repair aims at.
+     - Synthesis of the default build misses its layout estimate by 0.011 ns on a path inside the hasher (``hsh_full_r`` into the accumulator of channel 3, 43 levels), so ``make synth`` fails for it, and the netlist before repair is 3.5 ns short on the token bucket level of channel 3. These paths, the conv1 row sum above and the compressor's paths below were not re-pipelined, so several paths of the default build have less than 0.3 ns of slack. The compressor's synthesis leaves +0.02 ns on the layout estimate, with two paths in the former (``frm_pos_q`` into ``frm_seq_len_q``, and the option register into ``frm_pos_q``) under 0.3 ns before repair, and its layout meets 96 MHz with +3.08 ns. Fast-corner hold slack ends at +0.07 ns in the default build, below the 0.2 ns margin that hold repair aims at.
 
 Checks not run or not complete
 ------------------------------
@@ -60,6 +60,12 @@ Checks not run or not complete
      - An encoder overrun needs a downstream stall of 750 cycles, which no legal slot table allows, so only ``tb_encoder`` reaches it.
    * - Telemetry hold-off at the largest frame
      - ``telemetry_holdoff`` runs at the smallest frame and at 1024 x 16, not at 1024 x 1024, which would take a million cycles per frame.
+   * - Compressor queue entry parity at the top level
+     - A parity error in the fields of a queue entry that are not TMR (descriptor, code length, raw CRC, poison flag) is injected only in ``tb_cmp_packet``. The top-level upset tests flip ring words, block store values and TMR copies.
+   * - Compressor code cut at 99 words
+     - Only a fault inside the coder can make a code longer than 99 words, so the cut is tested in ``tb_cmp_coder`` with the packer driven directly, and proved in ``mlg_cmp_packer_bits`` only up to 3,168 bits.
+   * - Compressor wrapper capture
+     - ``wrapper_instructions_cmp`` checks what the output cells capture in WS_EXTEST and WS_INTEST_RING only for an APB read of ID. ``tb_cmp_wrapper`` checks the cell order and every instruction around a stand-in core.
 
 Weaknesses found by review and tests
 ------------------------------------
@@ -85,6 +91,10 @@ Weaknesses found by review and tests
      - With T1 = 0 every zero-mean filter fires on about half of the windows, so the OR pool leaves about 94% ones in the pooled map of a noisy tile, and noise tiles differ in only about 11 of 64 signature bits. Software should program CONV1_THRESH for the scene. The tests that need novel noise tiles program thresholds or use textured tiles.
    * - Conv2 time per tile
      - A tile's result is ready 73 cycles after its start, and every map read that waits behind a front-end write adds one, against a limit of 80. The checker asserts the limit, and no test has come near it.
+   * - Compressor former's working copy
+     - The former checks a block's parity when it copies the block store half, and then codes from its own copy of 16 values, which carries no parity, so an upset in the copy during the block's seven cycles gives a wrong code in a packet that is not poisoned. An even number of flips in one stored value is not seen by its parity either. In both cases the code keeps the chosen option's length limit, and the raw-pixel CRC in the header lets the ground find the tile wrong.
+   * - Compressor sequence count read
+     - SEQ_COUNTc shows a packet's sequence count up to four cycles after the packet's first word is presented, as the specification allows for counters.
    * - CI run time
      - ``bash .ci/run`` runs ``make check-tools`` and then ``make lint elab formal mutants coverage test``, whose goals share one schedule on all cores, with every harness test run once on the instrumented build for both ``make test`` and ``make coverage``. Its clean run used 8,307 CPU seconds (8,025 user and 282 system), which puts a run on eight cores of its own at about 20 minutes, an estimate that was not measured. The longest chain is the instrumented default harness build (about 200 s) followed by ``scrub_pass_time_default`` (406 CPU seconds alone). That clean run, on eight cores that other work shared at a load of 11 to 13, took 27 minutes at 5.1 cores on average and passed every check, with ``scrub_pass_time_default`` and ``sequence_wrap_small`` at 588 s and 676 s of their 900 s limit. An earlier run at a load of 10 to 26 took 45 minutes, and in it those two tests and the proof ``mlg_enc_maps_order`` were stopped by their 900 s limits after getting about a third of a core. The run is within the half hour only on a machine that it does not share.
    * - Long top-level test

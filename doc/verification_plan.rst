@@ -230,3 +230,34 @@ Formal properties
      - BMC, 18 cycles
 
 No false absence with the real memory is proved in one job for one band (``mlg_presence_memory``), and for every band in two parts: the memory keeps grant order with every requester in play, and learning control never loses a live signature against a memory that keeps it. Every legal slot table meets the spacing that the service jobs assume, because the legal rules are stricter. The simulation forms of the properties are in ``dv/assert/`` and run in the memory, learning control and scrubber unit tests and in every top-level test. The compressor's proofs have theirs in the packer and packet unit checkers, which run in ``tb_cmp_coder`` and ``tb_cmp_packet``. There the packer's words are compared with every bit of the tile's code, and the packet unit's code words with every word of its good tiles, so a changed word must end in a poisoned packet.
+
+Lossless tile compressor
+------------------------
+
+The compressor has a reference model of its own in ``dv/cmp/model/``, written from its part of the interface specification, and a decoder in ``dv/cmp/decoder/``, written separately from the same specification without reading the model or the RTL. The harness in ``dv/cmp/harness/`` drives the Verilated ``mlg_cmp_top`` through every port, the wrapper's serial port included, and flips bits in the ring's SRAM model, the block store and the TMR copies. Every packet is compared with the model word for word, decoded back to its tile by the decoder, which also checks that every block took the option the coding rules choose, and checked against its raw-pixel CRC. The coder with the packer has a testbench of its own (``tb_cmp_coder``) with an encoder written from the specification in the testbench, and ingest with the predictor, the packet unit, the host, the wrapper and the two-port RAM each have a unit test. The harness tests run as ``NAME_cmp`` in ``make test``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it shows
+   * - ``content_cmp``
+     - Content classes that reach every option and tie (flat tiles, zero runs of every length, gradients, noise that makes each k from 1 to 10 win, spikes, second extension, incompressible noise, all 4,095, edges at every tile border, random tiles), every packet equal to the model and decoded, with counts of each option, tie and run end, and the compression ratio per class
+   * - ``throughput_cmp``, ``latency_cmp``
+     - No input stall with ``pkt_tready`` high over 1,200 tiles of mixed content at one beat per cycle, and the largest latency from a tile's last beat to its first packet word
+   * - ``back_to_back_cmp``, ``backpressure_cmp``, ``holdoff_full_cmp``
+     - Tiles with and without bubbles, random output backpressure, and a hold-off of many tiles with the ring and queue full
+   * - ``malformed_cmp``
+     - Every malformed kind at several beat positions, a descriptor inside a tile, each reserved bit, counts by kind
+   * - ``disable_cut_cmp``
+     - ENABLE cleared at every cycle from a tile's last beat to its first packet word, and set again in mid-tile (review case C8)
+   * - ``apid_change_cmp``, ``sequence_wrap_cmp``, ``counter_delay_cmp``
+     - An APID change between packets, the sequence count wrap on one channel, counters and causes within four cycles of their events
+   * - ``reset_values_cmp``, ``apb_first_cycle_cmp``, ``reset_midtraffic_cmp``, ``reset_packet_positions_cmp``
+     - Reset values, an access in the first cycle after reset, reset under traffic, and reset with the first, second, middle, last but one and last word of a packet on the port, the next packet whole (review case C1)
+   * - ``wrapper_instructions_cmp``, ``wsafe_traffic_cmp``
+     - Every wrapper instruction, and W_SAFE entered and left under traffic and held past the hold-off limit with no event (review case C5)
+   * - ``ring_upsets_cmp``, ``scrub_holdoff_cmp``
+     - Single and double errors in ring words (corrected and counted once, or the packet poisoned and counted), and a hold-off of several frames with upsets every 10,000 cycles, every packet unpoisoned and every correction counted once (review case C6)
+   * - ``store_parity_cmp``, ``tmr_upsets_cmp``
+     - Parity errors in the block store (coded with no compression, poisoned, counted), and one copy of every TMR register of the coder, the queue, the packetizer and the host flipped under traffic, with no other packet changed (review cases C2, C3, C7)
