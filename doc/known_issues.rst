@@ -16,7 +16,7 @@ Layout and sign-off
    * - Default build misses 96 MHz
      - The layout of the default build misses the slow corner by 0.113 ns at two endpoints, on a path inside the encoder front end of channel 0 into ``cv1_row_sum_s2`` of conv1, whose last net needs a slew buffer of 0.84 ns (``make pnr PNR_BUILD=default``: 402,094 cells, 52 SRAM macros, every net routed, 0 router DRC violations, fast-corner setup +4.455 ns, hold +0.156 ns and +0.070 ns). This is the layout after the APB port took every refusal in the setup phase from flip-flops, which removed the path into ``apb_pslverr`` that the three layouts before it missed on (by 0.670 ns, 0.041 ns and 0.400 ns, the last with the pending store in macros). After those attempts the miss is listed here rather than chased further. The fix is to split the conv1 row sum over one more stage. The equivalence proof of the routed default netlist did not run, because the layout check stops first.
    * - Timing margin
-     - Synthesis of the default build leaves +0.053 ns on its layout estimate, on a path inside the hasher (``hsh_full_r`` into the accumulator of channel 3, 42 levels), and the netlist before repair is 3.4 ns short. Runs of synthesis on states between this one and release 1.0 gave -0.011 ns to +0.069 ns on the same kind of path, so it sits at the limit and moves with unrelated changes of the netlist. These paths, the conv1 row sum above and the compressor's paths below were not re-pipelined, so several paths of the default build have less than 0.3 ns of slack. The compressor's synthesis leaves +0.02 ns on the layout estimate, with two paths in the former (``frm_pos_q`` into ``frm_seq_len_q``, and the option register into ``frm_pos_q``) under 0.3 ns before repair, and its layout meets 96 MHz with +3.08 ns. Fast-corner hold slack ends at +0.07 ns in the default build, below the 0.2 ns margin that hold repair aims at.
+     - Synthesis of the default build leaves +0.053 ns on its layout estimate, on a path inside the hasher (``hsh_full_r`` into the accumulator of channel 3, 42 levels), and the netlist before repair is 3.4 ns short. Runs of synthesis on states between this one and release 1.0 gave -0.011 ns to +0.069 ns on the same kind of path, so it sits at the limit and moves with unrelated changes of the netlist. These paths, the conv1 row sum above and the compressor's paths below were not re-pipelined, so several paths of the default build have less than 0.3 ns of slack. The compressor's synthesis leaves +0.02 ns on the layout estimate and is 0.63 ns short before repair, on paths in the former (the option register into ``frm_pos_q``, and ``frm_pos_q`` into ``frm_seq_len_q``), while its layout meets 96 MHz with +3.08 ns. Fast-corner hold slack ends at +0.07 ns in the default build, below the 0.2 ns margin that hold repair aims at.
 
 Checks not run or not complete
 ------------------------------
