@@ -12,7 +12,7 @@ Layout and sign-off
    * - Item
      - Status
    * - Layout
-     - ``mlg_top`` is laid out whole in both builds. The small build meets the layout criteria of ``make pnr``. Not run: DRC with the IHP KLayout deck, LVS, and a check that every SRAM supply pin reaches the power grid. The equivalence proof of the routed netlist treats registers as free and does not check the crossings between ``wrck`` and ``clk``, so it says nothing about the TMR copies or the synchronizers.
+     - ``mlg_top`` is laid out whole in both builds, and ``mlg_cmp_top`` whole in its own. The small build and the compressor meet the layout criteria of ``make pnr``. Not run: DRC with the IHP KLayout deck, LVS, and a check that every SRAM supply pin reaches the power grid. The equivalence proof of the routed netlist treats registers as free and does not check the crossings between ``wrck`` and ``clk``, so it says nothing about the TMR copies or the synchronizers.
    * - Default build misses 96 MHz
      - The layout of the default build misses the slow corner by 0.113 ns at two endpoints, on a path inside the encoder front end of channel 0 into ``cv1_row_sum_s2`` of conv1, whose last net needs a slew buffer of 0.84 ns (``make pnr PNR_BUILD=default``: 402,094 cells, 52 SRAM macros, every net routed, 0 router DRC violations, fast-corner setup +4.455 ns, hold +0.156 ns and +0.070 ns). This is the layout after the APB port took every refusal in the setup phase from flip-flops, which removed the path into ``apb_pslverr`` that the three layouts before it missed on (by 0.670 ns, 0.041 ns and 0.400 ns, the last with the pending store in macros). After those attempts the miss is listed here rather than chased further. The fix is to split the conv1 row sum over one more stage. The equivalence proof of the routed default netlist did not run, because the layout check stops first.
    * - Timing margin
