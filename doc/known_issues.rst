@@ -96,6 +96,6 @@ Weaknesses found by review and tests
    * - Compressor sequence count read
      - SEQ_COUNTc shows a packet's sequence count up to four cycles after the packet's first word is presented, as the specification allows for counters.
    * - CI run time
-     - ``bash .ci/run`` runs ``make check-tools`` and then ``make lint elab formal mutants coverage test``, whose goals share one schedule on all cores, with every harness test run once on the instrumented build for both ``make test`` and ``make coverage``. Its clean run used 8,307 CPU seconds (8,025 user and 282 system), which puts a run on eight cores of its own at about 20 minutes, an estimate that was not measured. The longest chain is the instrumented default harness build (about 200 s) followed by ``scrub_pass_time_default`` (406 CPU seconds alone). That clean run, on eight cores that other work shared at a load of 11 to 13, took 27 minutes at 5.1 cores on average and passed every check, with ``scrub_pass_time_default`` and ``sequence_wrap_small`` at 588 s and 676 s of their 900 s limit. An earlier run at a load of 10 to 26 took 45 minutes, and in it those two tests and the proof ``mlg_enc_maps_order`` were stopped by their 900 s limits after getting about a third of a core. The run is within the half hour only on a machine that it does not share.
+     - ``bash .ci/run`` runs ``make check-tools`` and then ``make lint elab formal mutants coverage test``, whose goals share one schedule on all cores, with every harness test run once on the instrumented build for both ``make test`` and ``make coverage``. A clean run of it in a fresh clone of this state, with the detector and the compressor, took 1,283 s (21 minutes) on eight cores while a layout and a synthesis run shared the machine for part of the time. The longest chain is the instrumented default harness build followed by ``scrub_pass_time_default``. A run on two cores was not measured and would take about four times as long.
    * - Long top-level test
      - ``sequence_wrap_small`` runs 4.2 million cycles to reach the wrap of the 14-bit sequence count, 461 CPU seconds on the instrumented small build, which leaves little margin under the 900 s limit of a harness run on a loaded machine.
