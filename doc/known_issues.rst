@@ -96,6 +96,6 @@ Weaknesses found by review and tests
    * - Compressor sequence count read
      - SEQ_COUNTc shows a packet's sequence count up to four cycles after the packet's first word is presented, as the specification allows for counters.
    * - CI run time
-     - ``bash .ci/run`` runs ``make check-tools`` and then ``make lint elab formal mutants coverage test``, whose goals share one schedule on all cores, with every harness test run once on the instrumented build for both ``make test`` and ``make coverage``. A clean run of it in a fresh clone of this state, with the detector and the compressor, took 1,283 s (21 minutes) on eight cores while a layout and a synthesis run shared the machine for part of the time. The longest chain is the instrumented default harness build followed by ``scrub_pass_time_default``. A run on two cores was not measured and would take about four times as long.
+     - ``bash .ci/run`` runs ``make check-tools`` and then ``make lint elab formal mutants coverage test``, whose goals share one schedule on all cores, with every harness test run once on the instrumented build for both ``make test`` and ``make coverage``. A clean run of it in a fresh clone of this state, with the detector and the compressor, took 1,283 s (21 minutes) on eight cores while a layout and a synthesis run shared the machine for part of the time. The longest chain is the instrumented default harness build followed by ``scrub_pass_time_default``. A run on two cores was not measured.
    * - Long top-level test
      - ``sequence_wrap_small`` runs 4.2 million cycles to reach the wrap of the 14-bit sequence count, 461 CPU seconds on the instrumented small build, which leaves little margin under the 900 s limit of a harness run on a loaded machine.
