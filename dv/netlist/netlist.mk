@@ -21,8 +21,6 @@ NETLIST_BANK_DEPTH = $(shell sed -n 's/^-GBANK_DEPTH=//p' $(NETLIST_BUILD_FILE))
 NETLIST_DEFINES = MLG_CHANNELS=$(NETLIST_CHANNELS) $(if $(filter mlg_top,$(SYNTH_TOP)),MLG_NETLIST_WRAPPED)
 NETLIST_EXPECT := $(NETLIST_DIR)/expect
 NETLIST_CMP_EXPECT := $(NETLIST_DIR)/cmp_expect
-NETLIST_CMP_MODEL_SOURCES := dv/cmp/model/cmp_coding.cpp dv/cmp/model/cmp_content.cpp dv/cmp/model/cmp_model.cpp
-NETLIST_CMP_MODEL_HEADERS := dv/cmp/model/cmp_coding.h dv/cmp/model/cmp_content.h dv/cmp/model/cmp_model.h
 
 # Testbench, expected values and plusargs of each top
 ifeq ($(SYNTH_TOP),mlg_cmp_top)
@@ -62,9 +60,10 @@ $(NETLIST_EXPECT): $(MODEL_SOURCES) $(MODEL_HEADERS) dv/netlist/expect.cpp
 	@mkdir -p $(@D)
 	$(HARNESS_CXX) -std=c++17 -O2 -Wall -Wextra -Idv/model -o $@ $(MODEL_SOURCES) dv/netlist/expect.cpp
 
-$(NETLIST_CMP_EXPECT): $(NETLIST_CMP_MODEL_SOURCES) $(NETLIST_CMP_MODEL_HEADERS) dv/netlist/cmp_expect.cpp
+# The compressor's model sources come from dv/cmp/harness.mk
+$(NETLIST_CMP_EXPECT): $(CMP_MODEL_SOURCES) $(CMP_MODEL_HEADERS) dv/netlist/cmp_expect.cpp
 	@mkdir -p $(@D)
-	$(HARNESS_CXX) -std=c++17 -O2 -Wall -Wextra -Idv/cmp/model -o $@ $(NETLIST_CMP_MODEL_SOURCES) dv/netlist/cmp_expect.cpp
+	$(HARNESS_CXX) -std=c++17 -O2 -Wall -Wextra -Idv/cmp/model -Idv/model -o $@ $(CMP_MODEL_SOURCES) dv/netlist/cmp_expect.cpp
 
 netlist-sim: netlist-fresh $(NETLIST_SIM_EXPECT)
 	@case "$(SYNTH_TOP)" in mlg_top|mlg_core|mlg_cmp_top) ;; *) echo "FAIL netlist-sim: no testbench for $(SYNTH_TOP)"; exit 1;; esac
