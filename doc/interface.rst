@@ -1825,3 +1825,498 @@ The WBR has one cell on every functional bit of ``mlg_cmp_core``, 162 in all, 90
      - 126, 158, 159
    * - ``irq_error``, ``irq_event``
      - 160, 161
+
+Downlink packet router
+======================
+
+The router is the third companion block, with its own top ``mlg_rtr_top``, which places ``mlg_rtr_core`` inside a P1500 test wrapper of its own. In the payload it sits between the packet sources and the radio. The detector's downlink, the compressor's packets and two more payload sources (housekeeping and a spare) come in on up to four inputs, and two outputs leave, the primary downlink transmitter and the mass-memory recorder. The router forwards whole CCSDS Space Packets unchanged, store and forward, and chooses each packet's outputs by its APID. No input's traffic, malformed packets or reconfiguration can change what another input gets, and no stored state is trusted after an upset.
+
+This part specifies what can be seen at the router's ports and registers. The router shares no state with the detector or the compressor.
+
+Router build parameters
+-----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Values
+     - Default
+     - Meaning
+   * - ``RTR_INPUTS``
+     - 1 to 4
+     - 4
+     - Packet inputs
+   * - ``RTR_OUTPUTS``
+     - 1 or 2
+     - 2
+     - Packet outputs
+   * - ``RTR_RING_ADDR_W``
+     - 8 or 9
+     - 9
+     - Ring depth per input, 256 or 512 ring words of two packet words
+
+Two builds are shipped: the default build (four inputs, two outputs, 512-word rings) and the small build (two inputs, one output, 256-word rings). In what follows, N is ``RTR_INPUTS``, M is ``RTR_OUTPUTS``, i is an input and o an output.
+
+Router ports
+------------
+
+All functional ports are synchronous to ``clk``. The streams are AXI4-Stream with the same framing as the detector's ``tlm_*`` and the compressor's ``pkt_*`` ports, so both connect to router inputs directly.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Core clock, 96 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - Core reset, active low, asynchronous assertion, release synchronized in ``mlg_rtr_top``
+   * - ``rin_tdata``
+     - in
+     - 32 N
+     - Input i in bits 32 i + 31 to 32 i, byte 0 of a word in bits 31:24
+   * - ``rin_tuser``
+     - in
+     - N
+     - Bit i high on the first word of a packet
+   * - ``rin_tlast``
+     - in
+     - N
+     - Bit i high on the last word of a packet
+   * - ``rin_tvalid``, ``rin_tready``
+     - in, out
+     - N, N
+     - Input handshakes
+   * - ``rout_tdata``
+     - out
+     - 32 M
+     - Output o in bits 32 o + 31 to 32 o
+   * - ``rout_tuser``
+     - out
+     - 2 M
+     - Bit 2 o high on the first word of a packet, bit 2 o + 1 (poison) high on the last word of a poisoned packet
+   * - ``rout_tlast``
+     - out
+     - M
+     - Bit o high on the last word of a packet
+   * - ``rout_tvalid``, ``rout_tready``
+     - out, in
+     - M, M
+     - Output handshakes
+   * - ``apb_paddr``
+     - in
+     - 12
+     - APB4 byte address
+   * - ``apb_psel``, ``apb_penable``, ``apb_pwrite``
+     - in
+     - 1 each
+     - APB4 control
+   * - ``apb_pwdata``
+     - in
+     - 32
+     - APB4 write data
+   * - ``apb_pstrb``
+     - in
+     - 4
+     - APB4 write strobes, ignored
+   * - ``apb_pprot``
+     - in
+     - 3
+     - APB4 protection, ignored
+   * - ``apb_prdata``
+     - out
+     - 32
+     - APB4 read data
+   * - ``apb_pready``, ``apb_pslverr``
+     - out
+     - 1 each
+     - APB4 response
+   * - ``irq_error``, ``irq_event``
+     - out
+     - 1 each
+     - Level interrupts, active high
+
+``mlg_rtr_top`` adds the wrapper pins ``wrck``, ``wrstn``, ``wsi``, ``wso``, ``selectwir``, ``capturewr``, ``shiftwr`` and ``updatewr``.
+
+Packets and input checks
+------------------------
+
+A packet is a whole number of 32-bit words. A word with the start flag (``rin_tuser``) begins a packet, and the packet's primary header sits in its first two words.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - 31:29
+     - Version, must be 0
+   * - 0
+     - 28:27
+     - Type and secondary header flag, not checked
+   * - 0
+     - 26:16
+     - APID
+   * - 0
+     - 15:0
+     - Sequence flags and count, not checked
+   * - 1
+     - 31:16
+     - Packet data length D
+
+A packet has L = (D + 7) / 4 words. It is well formed when D + 7 is a multiple of 4, 2 <= L <= MAX_WORDSi, ``rin_tlast`` is set on word L - 1 (counting from 0) and on no word before it, and no start flag arrives inside it. The router never changes a word, never truncates a packet and never sends part of one, except that a flush or a reset can cut a packet at an output (see Closing and flushing).
+
+Input states
+~~~~~~~~~~~~
+
+Each input is in one of five states: disabled, waiting (for a start flag, silently), idle (between packets), in a packet, and discarding (up to the next ``rin_tlast`` or start flag). After reset it is disabled. Each accepted word is handled in the state that the input is in before the edge at which it is accepted, and with the register values before that edge.
+
+* Disabled (bit i of IN_ENABLE clear): every word is accepted and discarded, with no count. The edge that sets the bit moves the input to waiting.
+* Waiting: a word without the start flag is discarded with no count. A word with the start flag begins a packet.
+* Idle: a word without the start flag is malformed (NO_START). The input then discards words up to the next start flag and counts no more words of that run. A word with the start flag begins a packet.
+* In a packet: a word with the start flag drops the open packet (CUT) and begins a new packet. Any other word is checked as below.
+* Discarding: a word with the start flag begins a packet. Any other word is discarded with no count, and a word with ``rin_tlast`` moves the input to idle.
+
+A packet's words are checked in the order they arrive, and the first rule that applies decides:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Rule
+     - Drop kind
+   * - 0
+     - Version not 0
+     - VERSION
+   * - 0
+     - APID 2047 (an idle packet)
+     - IDLE
+   * - 0
+     - ``rin_tlast`` set
+     - EARLY_LAST
+   * - 1
+     - D + 7 not a multiple of 4, or L < 2, or L > MAX_WORDSi
+     - LENGTH
+   * - 1
+     - The lowest matching valid route entry does not permit this input
+     - UNPERMITTED
+   * - 1
+     - The destination, after masking with OUT_ENABLE's width, is empty
+     - UNROUTED
+   * - 1 to L - 2
+     - ``rin_tlast`` set
+     - EARLY_LAST
+   * - L - 1
+     - ``rin_tlast`` clear
+     - MISSING_LAST
+
+A dropped packet counts once in its DROP counter of input i. NO_START, CUT, VERSION, LENGTH, EARLY_LAST and MISSING_LAST set the MALFORMED error cause, UNPERMITTED and UNROUTED set the UNROUTED cause, and IDLE sets no cause. After a drop at a word with ``rin_tlast`` the input is idle. After a drop at any other word, except CUT, it discards. A CUT drop is counted in the cycle of the start flag, and the new packet is checked from its word 0. A dropped packet takes no queue entry, and the ring words it used are written again by the next packet.
+
+A well formed packet ends at its word L - 1 and is queued for its destinations (see Routing), increments PACKETS_INi and adds L to WORDS_INi, and leaves the input idle.
+
+The edge that clears bit i of IN_ENABLE drops a packet that is open at input i (its last word not accepted), counts it in DROP_DISABLED without an error cause, and moves the input to disabled. A packet whose last word was accepted before that edge, or at it, is queued and sent as usual, and so are the packets already queued. Setting the bit again takes effect at the next start flag, and the words before it are not counted.
+
+Routing
+-------
+
+The route table has 16 entries. Entry n holds VALID, an 11-bit APID value A_n, an 11-bit APID mask K_n, a permitted-input mask P_n (bit i for input i) and a destination mask T_n (bit o for output o). Entry n matches a packet whose APID is a when it is valid and (a AND K_n) = (A_n AND K_n), so a mask of all ones matches one APID and a mask of zero matches every APID.
+
+A packet's destinations are decided once, from the APID in its word 0 and the table and DEFAULT_ROUTE as they are in the cycle after the edge at which word 0 is accepted. So a write to the table that takes effect at edge e applies to every packet whose word 0 is accepted at edge e or later, and never to a packet already open.
+
+* The lowest-numbered matching entry decides. When its bit i of P_n is clear, the packet is dropped as UNPERMITTED, and neither a later entry nor the default route is tried. Otherwise the destination is T_n.
+* Only when no valid entry matches is the destination DEFAULT_ROUTEi.
+* Destination bits of outputs that the build does not have are ignored. An empty destination drops the packet as UNROUTED.
+* A destination of both outputs sends the packet to both (multicast), from the one copy in the input's ring.
+
+The permitted-input mask lets software stop a failing source from sending under another source's APIDs, and the default route cannot reopen that path, because it serves only APIDs that no valid entry matches. For example, with entry 3 = (APID 0x123, mask 0x7FF, inputs 0001, outputs 01) and DEFAULT_ROUTE2 = output 1, a packet with APID 0x123 on input 2 is dropped as UNPERMITTED.
+
+Admission, ring and queue
+-------------------------
+
+Each input has its own ring of 2^``RTR_RING_ADDR_W`` ring words and its own packet queue of 16 entries. A ring word holds two packet words: packet word 2 w of a packet in bits 31:0 of its ring word w and packet word 2 w + 1 in bits 63:32, with 8 check bits of the SECDED code (see SECDED code, with 64 data bits) in bits 71:64. A packet starts at a ring word boundary, an odd last word shares its ring word with 32 zero bits, and a packet of L words takes ceil(L / 2) ring words. Bits 31:0 sit in one 32-bit two-port macro, bits 63:32 in another and the check bits in an 8-bit one, all at the same address.
+
+Between packets, ``rin_tready`` of input i is high only while the ring has at least ceil(MAX_WORDSi / 2) free ring words and the queue has an entry that is neither valid nor reserved. Inside a packet it is always high, so it falls only before a packet's first word. In the disabled state it is high. Room is taken at word 0: the packet reserves a queue entry and ceil(MAX_WORDSi / 2) ring words. Both reservations are taken at the first word, because a short packet ends before its entry is written, and the next first word can follow in the next cycle. A packet that ends well gives back the ring words it did not use and its entry becomes valid. A dropped packet gives back its entry and all its ring words. Room that is given back shows at ``rin_tready`` within four cycles. Admission depends only on the input's own ring, queue and registers, so no other input can stall it.
+
+A valid entry holds the packet's ring start, L, its destination mask, a poisoned flag and one done bit per output. A done bit is set when the entry is written if the output is not a destination or is closed, when the output accepts the packet's last word, or when the output abandons or sweeps the packet (see Closing and flushing). An entry leaves the queue, and its ring words become free, when it is the oldest valid entry and every done bit is set. At most one entry per input leaves per cycle.
+
+Outputs
+-------
+
+Each output sends whole packets, one word per cycle while ``rout_tready`` is high, with ``rout_tuser`` bit 2 o on the first word and ``rout_tlast`` on word L - 1. Once a packet's first word is valid, ``rout_tvalid`` stays high until its last word is accepted, and packets of different inputs never interleave within an output. ``rout_tvalid`` never falls, and ``rout_tdata``, ``rout_tuser`` and ``rout_tlast`` never change, while ``rout_tvalid`` is high and ``rout_tready`` is low, also through a flush.
+
+Output o reads the rings on every second cycle, and a read returns two packet words, so it can send one word per cycle from any ring without meeting the other output. The last read of an odd-length packet brings one word, so an output whose ``rout_tready`` stays high sends back-to-back packets of L words in L + (L mod 2) cycles each, for L of 4 or more, with no other gap.
+
+Packets of one input leave each output in the order in which they ended at the input, each exactly once, unless a flush or a closed output releases them unsent. Between inputs, each output chooses by deficit round robin:
+
+* The inputs take turns in increasing order of i, wrapping from N - 1 to 0. Only an input with a packet waiting for this output takes a turn.
+* At the start of its turn, input i's deficit for output o grows by QUANTUMio words. The input then sends its waiting packets in order while the next one's L is no more than the deficit, and each sent packet takes L from the deficit.
+* The turn ends when the input's next packet is longer than the deficit, or when it has no packet waiting, and then its deficit is set to zero.
+
+QUANTUMio is at least MAX_WORDSi (see Router registers), so every turn sends at least one packet. The next packet is chosen while the current one is sent.
+
+A packet's first word is presented at most 10 cycles after the edge at which its last input word is accepted, when the output is open and sends nothing at that edge and no other input has a packet waiting for it.
+
+Service bound. Let input i have a packet waiting for output o, and let ``rout_tready`` stay high. From the cycle in which input i's turn ends with a packet still waiting, or in which a packet for o reaches input i's queue while another input's turn runs, the packet's first word is presented within B_io cycles, where W_j = QUANTUMjo + MAX_WORDSj - 1 is the most that input j can send in one turn and
+
+   B_io = sum over j not i of (W_j + floor(W_j / 3)) + 8 N.
+
+The floor term counts the idle cycle of each odd-length packet, and 8 N covers the choice of each turn.
+
+Closing and flushing
+--------------------
+
+An output is closed while it is disabled (its bit of OUT_ENABLE clear) or flushing. Closed is a level. While output o is closed, every entry written gets its done bit o at once, and the entries already valid that o has not yet taken are marked done for o, one per cycle per input, oldest first. Every packet that has o among its destinations and is released by this, without being sent, counts in FLUSHEDo.
+
+Clearing OUT_ENABLE's bit o closes the output at the edge at which the write takes effect. A packet that output o has begun to send is still sent whole (or flushed at the hold-off limit), and a packet that it had chosen but not begun is released unsent and counted in FLUSHEDo. Setting the bit again opens the output at the next packet boundary, and it then sends only packets that were written after it opened or not yet marked.
+
+The hold-off count of output o counts the edges at which ``rout_tvalid`` is high and ``rout_tready`` is low, as the core sees them, and restarts at zero at every edge at which a word is accepted or ``rout_tvalid`` is low. While W_SAFE forces the handshakes it stops and keeps its value, so test mode never flushes. When it reaches HOLDOFFo (not zero), output o flushes:
+
+* The word presented stays on the port unchanged until it is accepted, as AXI4-Stream requires.
+* The packet being sent and a packet chosen but not begun are released for o without more words being sent, and each counts in FLUSHEDo. Every other packet waiting for o is released by the closed level as above.
+* FLUSHESo counts and the FLUSH cause of output o is set.
+* The output stays closed until the presented word is accepted, and then opens and resumes with the next packet that waits for it.
+
+A flushed packet ends at the port without ``rout_tlast``, and the receiver drops it at the next start flag. A dead output therefore never holds a ring word, and a flush of one output never delays the other. Every packet waiting for a flushed output is released within 16 cycles per queued entry of its input after the limit is reached, and at most 16 + 16 cycles after it for a queue that is full.
+
+A receiver keeps a packet from a word with the start flag up to the word with ``tlast``. When a start flag arrives while a packet is open, it drops the open packet, which a flush or a reset cut, and keeps the new one. A packet whose last word has the poison bit may hold a wrong word, and the receiver discards it or passes it on marked.
+
+Upsets
+------
+
+Every ring word is read through the SECDED decoder as its packet is sent. A single-bit error is corrected in what is sent, written back corrected on the ring's write port in a cycle that the input leaves free, and counted once in CORRECTED, also when both outputs read the word. A double-bit error is sent as stored, and the packet leaves with the poison bit on its last word on each output that sends it, and counts in POISONEDo there. Read slots that the outputs leave free walk the ring words of the valid entries of each input, oldest entry first and round again, and write back single errors, so a long hold-off cannot let single upsets pile up into double errors.
+
+* A write-back is never issued to the address that the ring's read port reads in the same cycle, and a write-back of a word that the input has written again, or that has been released, since it was read, is dropped.
+* A single error found while a write-back of the same word is pending, or landed too recently for the read to see it, is not counted again. Each ring can hold two write-backs pending. A single error found while both are taken is corrected in what is sent, but it is neither written back nor counted, and a later read counts it.
+* The first reader or walk that finds a double error in a packet sets the entry's poisoned flag, and UNCORRECTABLE advances only then, so a packet counts there once however often it is read. A packet whose flag is set before its last word is presented is sent poisoned.
+
+The control state is triple-modular redundant with a majority vote and refresh every cycle: each input's ring pointers, admission state and framing state, each queue entry's valid, start, length, destination, poisoned and done bits, the queue's indices and send pointers, the deficit counters and turns, each output's packet state (input, ring address, words left, flushing), the output buffer's pointers, and all configuration. Each output register (data, start, poison, last and valid) is TMR with the vote at the port, because it can hold one word for the whole hold-off. A flipped copy is outvoted and rewritten at the next edge, changes nothing that can be seen at the ports, and counts once in TMR_FIXES. Ring data is protected by SECDED only.
+
+Router registers
+----------------
+
+The APB4 port reaches 32-bit registers at word-aligned byte offsets in a 4 KB space. Unused offsets and unaligned addresses read as zero and ignore writes. PSTRB and PPROT are ignored. Every access takes exactly two cycles, with PREADY high in the first access-phase cycle. PREADY, PRDATA and PSLVERR come from flip-flops. A read returns the register as it was in the setup-phase cycle. A write takes effect at the edge that ends the access phase, unless it is refused: then PSLVERR is high with PREADY and nothing changes. Whether a write is refused is decided from the registers and the queue state in the setup-phase cycle. Reset and W_SAFE act on the APB port as in the detector, so the first access after ``rst_n`` rises completes at edge 4 at the earliest.
+
+Access types: RW read and write, RO read only, W1C write one to clear, RC counter (32-bit, saturating at 0xFFFFFFFF, cleared only by core reset, writes ignored). TMR fields are held in three copies with a majority vote and refresh. Fields of inputs and outputs that the build does not have read as zero and ignore writes. Fields not listed read as zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Bits
+     - Access
+     - Reset
+     - Description
+   * - 0x000
+     - ID
+     - 31:0
+     - RO
+     - 0x4D4C4752
+     - Block identifier
+   * - 0x004
+     - IN_ENABLE
+     - 3:0
+     - RW TMR
+     - 0
+     - Bit i enables input i (see Input states)
+   * - 0x008
+     - OUT_ENABLE
+     - 1:0
+     - RW TMR
+     - 0
+     - Bit o enables output o (see Closing and flushing)
+   * - 0x00C
+     - STATUS
+     - 3:0, 9:8
+     - RO
+     - 0xF, 0x3 masked to the build
+     - EMPTYi (bit i: input i has no packet open, no valid or reserved queue entry), CLOSEDo (bit 8 + o: output o is closed)
+   * - 0x010 + 4 i
+     - MAX_WORDSi
+     - 8:0
+     - RW TMR
+     - 256
+     - Largest packet accepted on input i, in words
+   * - 0x020 + 4 o
+     - HOLDOFFo
+     - 23:0
+     - RW TMR
+     - 0
+     - Hold-off limit of output o in cycles, 0 turns the flush off
+   * - 0x028
+     - DEFAULT_ROUTE
+     - 7:0
+     - RW TMR
+     - 0
+     - Bits 2 i + 1 and 2 i: destination mask of input i's packets whose APID no valid entry matches
+   * - 0x02C
+     - BUILD
+     - 2:0, 5:4, 11:8
+     - RO
+     - build
+     - ``RTR_INPUTS``, ``RTR_OUTPUTS``, ``RTR_RING_ADDR_W``
+   * - 0x030
+     - IRQ_ERR_STATUS
+     - 5:0
+     - W1C
+     - 0
+     - Error causes
+   * - 0x034
+     - IRQ_ERR_ENABLE
+     - 5:0
+     - RW TMR
+     - 0
+     - Error interrupt enables
+   * - 0x038
+     - IRQ_EVT_STATUS
+     - 1:0
+     - W1C
+     - 0
+     - Event causes
+   * - 0x03C
+     - IRQ_EVT_ENABLE
+     - 1:0
+     - RW TMR
+     - 0
+     - Event interrupt enables
+   * - 0x040 + 8 i + 4 o
+     - QUANTUMio
+     - 11:0
+     - RW TMR
+     - 256
+     - Deficit round robin quantum of input i at output o, in words
+   * - 0x060
+     - CORRECTED
+     - 31:0
+     - RC
+     - 0
+     - Ring words with a single-bit error, each counted once
+   * - 0x064
+     - UNCORRECTABLE
+     - 31:0
+     - RC
+     - 0
+     - Packets whose poisoned flag was set
+   * - 0x068
+     - TMR_FIXES
+     - 31:0
+     - RC
+     - 0
+     - TMR corrections, one per register and vote
+   * - 0x100 + 8 n
+     - ROUTE_MATCHn, n = 0 to 15
+     - 10:0, 26:16, 31
+     - RW TMR
+     - 0
+     - APID value A_n, APID mask K_n, VALID
+   * - 0x104 + 8 n
+     - ROUTE_DESTn, n = 0 to 15
+     - 3:0, 9:8
+     - RW TMR
+     - 0
+     - Permitted inputs P_n, destination outputs T_n
+   * - 0x200 + 0x40 i
+     - PACKETS_INi
+     - 31:0
+     - RC
+     - 0
+     - Well formed packets ended at input i
+   * - 0x204 + 0x40 i
+     - WORDS_INi
+     - 31:0
+     - RC
+     - 0
+     - Words of those packets
+   * - 0x208 + 0x40 i + 4 k
+     - DROP counters of input i, k = 0 to 9
+     - 31:0
+     - RC
+     - 0
+     - NO_START, CUT, VERSION, LENGTH, EARLY_LAST, MISSING_LAST, DISABLED, IDLE, UNROUTED, UNPERMITTED, in this order
+   * - 0x300 + 0x20 o
+     - PACKETS_OUTo
+     - 31:0
+     - RC
+     - 0
+     - Packets whose last word output o sent
+   * - 0x304 + 0x20 o
+     - WORDS_OUTo
+     - 31:0
+     - RC
+     - 0
+     - Words accepted at output o, those of cut packets included
+   * - 0x308 + 0x20 o
+     - FLUSHEDo
+     - 31:0
+     - RC
+     - 0
+     - Packets for output o released without being sent whole on it
+   * - 0x30C + 0x20 o
+     - POISONEDo
+     - 31:0
+     - RC
+     - 0
+     - Poisoned packets whose last word output o sent
+   * - 0x310 + 0x20 o
+     - FLUSHESo
+     - 31:0
+     - RC
+     - 0
+     - Hold-off flushes of output o
+
+Refused writes:
+
+* MAX_WORDSi is refused unless input i is disabled and EMPTYi is set, and unless 2 <= value <= 256 and the value is no more than QUANTUMio of every output o.
+* QUANTUMio is refused when the value is below MAX_WORDSi.
+
+Every other write is accepted. A route table entry, DEFAULT_ROUTE, QUANTUM and HOLDOFF may change under traffic. A route change applies from the next packet's word 0 as given in Routing, a QUANTUM change from the next turn of that input at that output, and a HOLDOFF change from the next edge, compared with the count as it stands.
+
+The counters follow their events with a delay of at most four cycles. At the end of traffic, when every queue is empty, for each input i and output o that the input's packets were routed to, PACKETS_OUTo counts plus FLUSHEDo counts cover every packet queued for o exactly once.
+
+.. list-table:: Router interrupt causes
+   :header-rows: 1
+
+   * - Bit
+     - Error cause (IRQ_ERR_STATUS), set by
+   * - 0
+     - MALFORMED: a drop of kind NO_START, CUT, VERSION, LENGTH, EARLY_LAST or MISSING_LAST
+   * - 1
+     - UNROUTED: a drop of kind UNROUTED or UNPERMITTED
+   * - 2
+     - CORRECTED: a ring word with a single-bit error counted
+   * - 3
+     - UNCORRECTABLE: a packet's poisoned flag set
+   * - 4
+     - TMR: a TMR copy corrected
+   * - 5
+     - POISONED: a poisoned packet's last word sent
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Event cause (IRQ_EVT_STATUS), set by
+   * - o
+     - FLUSHo: output o flushed at its hold-off limit
+
+A cause is set in the cycle after its event and stays set until software writes one to it. ``irq_error`` is high while any bit of IRQ_ERR_STATUS AND IRQ_ERR_ENABLE is set, and ``irq_event`` likewise. Both come from flip-flops and are low in reset.
+
+Router reset
+------------
+
+``rst_n`` resets the whole router core and leaves its wrapper alone. The release is synchronized with two flip-flops in ``mlg_rtr_top``, exactly as in ``mlg_top``. While the core is in reset, every ``rin_tready``, every ``rout_tvalid``, ``apb_pready`` and both interrupts are low. At the edge at which the core leaves reset, every ``rin_tready`` becomes high (the inputs are disabled, so they discard), and APB accesses work as in the detector. A reset empties every ring and queue, clears every counter and sets every register to its reset value. A packet that was being sent is cut without ``rout_tlast``, and the next packet begins with its start flag. The rings need no clearing after reset, because a ring word is always written before it is read.
+
+Router wrapper
+--------------
+
+The router's wrapper uses the detector's WIR, WBY, boundary cell and W_SAFE units, the same serial port, the same six instructions with the same opcodes, and the same rules for test instructions, W_SAFE and wrapper reset (see Test wrapper). W_SAFE drives every ``rin_tready``, every ``rout_tvalid`` and both interrupts to zero at the pins and drives the core's view of every ``rin_tvalid`` and ``rout_tready`` to zero, all on one ``clk`` edge. ``rout_tdata``, ``rout_tuser`` and ``rout_tlast`` are not forced. APB is held only between accesses, as in the detector.
+
+The WBR has one cell on every functional bit of ``mlg_rtr_core``, in the port order of the Router ports table from ``wsi`` to ``wso``, inputs first, each bus from bit 0 upwards.
