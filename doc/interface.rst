@@ -2084,7 +2084,7 @@ The hold-off count of output o counts the edges at which ``rout_tvalid`` is high
 * FLUSHESo counts and the FLUSH cause of output o is set.
 * The output stays closed until the presented word is accepted, and then opens and resumes with the next packet that waits for it.
 
-A flushed packet ends at the port without ``rout_tlast``, and the receiver drops it at the next start flag. A dead output therefore never holds a ring word, and a flush of one output never delays the other. Every packet waiting for a flushed output is released within 16 cycles per queued entry of its input after the limit is reached, and at most 16 + 16 cycles after it for a queue that is full.
+A flushed packet ends at the port without ``rout_tlast``, and the receiver drops it at the next start flag. A dead output therefore never holds a ring word, and a flush of one output never delays the other. Within 16 cycles after the limit is reached, every packet of every input that waits for a flushed output is marked done for it, and one that no other open output still has to send leaves its queue within 16 cycles more.
 
 A receiver keeps a packet from a word with the start flag up to the word with ``tlast``. When a start flag arrives while a packet is open, it drops the open packet, which a flush or a reset cut, and keeps the new one. A packet whose last word has the poison bit may hold a wrong word, and the receiver discards it or passes it on marked.
 
