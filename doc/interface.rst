@@ -2058,29 +2058,31 @@ Packets of one input leave each output in the order in which they ended at the i
 
 * The inputs take turns in increasing order of i, wrapping from N - 1 to 0. Only an input with a packet waiting for this output takes a turn.
 * At the start of its turn, input i's deficit for output o grows by QUANTUMio words. The input then sends its waiting packets in order while the next one's L is no more than the deficit, and each sent packet takes L from the deficit.
-* The turn ends when the input's next packet is longer than the deficit, or when it has no packet waiting, and then its deficit is set to zero.
+* The turn ends when the input's next packet is longer than the deficit, and the input keeps what is left of its deficit for its next turn. The turn also ends when the input has no packet waiting for this output, and then its deficit is set to zero.
+
+Over many turns a backlogged input therefore gets QUANTUMio words per turn at output o, whatever its packet lengths. A deficit never exceeds QUANTUMio + MAX_WORDSi - 1.
 
 QUANTUMio is at least MAX_WORDSi (see Router registers), so every turn sends at least one packet. The next packet is chosen while the current one is sent.
 
 A packet's first word is presented at most 10 cycles after the edge at which its last input word is accepted, when the output is open and sends nothing at that edge and no other input has a packet waiting for it.
 
-Service bound. Let input i have a packet waiting for output o, and let ``rout_tready`` stay high. From the cycle in which input i's turn ends with a packet still waiting, or in which a packet for o reaches input i's queue while another input's turn runs, the packet's first word is presented within B_io cycles, where W_j = QUANTUMjo + MAX_WORDSj - 1 is the most that input j can send in one turn and
+Service bound. Let input i have a packet waiting for output o, let ``rout_tready`` stay high, and let every packet of the other inputs be destined for o. From the cycle in which input i's turn ends with a packet still waiting, or in which a packet for o reaches input i's queue while another input's turn runs, the packet's first word is presented within B_io cycles, where W_j = QUANTUMjo + MAX_WORDSj - 1 is the most that input j can send in one turn, M is the largest MAX_WORDS of all inputs, and
 
-   B_io = sum over j not i of (W_j + floor(W_j / 3)) + 8 N.
+   B_io = 7 + 4 (M + M mod 2) + sum over j not i of (W_j + floor(W_j / 3)).
 
-The floor term counts the idle cycle of each odd-length packet, and 8 N covers the choice of each turn.
+The floor term counts the idle cycle of each odd-length packet, 7 cycles cover the choice and the ring read, and the 4 (M + M mod 2) term covers up to four packets that the output has already taken when the wait begins (three being read and one chosen). An entry for the other output that a queue passes over adds at most 3 cycles to the wait. For example, with four inputs, MAX_WORDS = QUANTUM = 256 everywhere, B_io = 7 + 1,024 + 3 x (511 + 170) = 3,074 cycles.
 
 Closing and flushing
 --------------------
 
 An output is closed while it is disabled (its bit of OUT_ENABLE clear) or flushing. Closed is a level. While output o is closed, every entry written gets its done bit o at once, and the entries already valid that o has not yet taken are marked done for o, one per cycle per input, oldest first. Every packet that has o among its destinations and is released by this, without being sent, counts in FLUSHEDo.
 
-Clearing OUT_ENABLE's bit o closes the output at the edge at which the write takes effect. A packet that output o has begun to send is still sent whole (or flushed at the hold-off limit), and a packet that it had chosen but not begun is released unsent and counted in FLUSHEDo. Setting the bit again opens the output at the next packet boundary, and it then sends only packets that were written after it opened or not yet marked.
+Clearing OUT_ENABLE's bit o closes the output at the edge at which the write takes effect. A packet that output o has begun to read from the ring is still sent whole (or flushed at the hold-off limit). These are the packet at the port and up to three after it, so which of the packets that wait near that edge are sent is free within that limit. A packet that the output had chosen but not begun to read is released unsent and counted in FLUSHEDo. Setting the bit again opens the output at the next packet boundary, and it then sends only packets that were written after it opened or not yet marked.
 
 The hold-off count of output o counts the edges at which ``rout_tvalid`` is high and ``rout_tready`` is low, as the core sees them, and restarts at zero at every edge at which a word is accepted or ``rout_tvalid`` is low. While W_SAFE forces the handshakes it stops and keeps its value, so test mode never flushes. When it reaches HOLDOFFo (not zero), output o flushes:
 
 * The word presented stays on the port unchanged until it is accepted, as AXI4-Stream requires.
-* The packet being sent and a packet chosen but not begun are released for o without more words being sent, and each counts in FLUSHEDo. Every other packet waiting for o is released by the closed level as above.
+* The packet being sent, the packets that the output has begun to read and a packet chosen but not begun are released for o without more words being sent, and each counts in FLUSHEDo. Every other packet waiting for o is released by the closed level as above. When the presented word is a packet's last word, that packet is not cut: it keeps its ``tlast``, counts in PACKETS_OUTo when the word is accepted, and not in FLUSHEDo.
 * FLUSHESo counts and the FLUSH cause of output o is set.
 * The output stays closed until the presented word is accepted, and then opens and resumes with the next packet that waits for it.
 
