@@ -2101,6 +2101,35 @@ Every ring word is read through the SECDED decoder as its packet is sent. A sing
 
 The control state is triple-modular redundant with a majority vote and refresh every cycle: each input's ring pointers, admission state and framing state, each queue entry's valid, start, length, destination, poisoned and done bits, the queue's indices and send pointers, the deficit counters and turns, each output's packet state (input, ring address, words left, flushing), the output buffer's pointers, and all configuration. Each output register (data, start, poison, last and valid) is TMR with the vote at the port, because it can hold one word for the whole hold-off. A flipped copy is outvoted and rewritten at the next edge, changes nothing that can be seen at the ports, and counts once in TMR_FIXES. Ring data is protected by SECDED only.
 
+Router ordering models
+~~~~~~~~~~~~~~~~~~~~~~
+
+The release rule of the router's queues is checked by two more Murphi models in ``dv/model/murphi/`` (``make model``). Both run one input and both outputs, because the queues of different inputs share nothing but the outputs' time.
+
+The message model (``rtr_queue_messages.m``) has a queue of three entries and a ring of four 72-bit words, with MAX_WORDS at two ring words, so the write pointer wraps every few packets. Its steps are the messages that the queue exchanges with the ingest, the outputs and the host: first word, good end, drop, a start flag inside a packet, send start, word accepted, disable, enable, hold-off flush and release. A message that the queue or an output does not expect in its present state is an error. The model checks that no ring word is written while an entry owns it and that no output reads a word of another packet, that each output starts the packets of the input in arrival order and at most once, that a receiver only sees a packet cut after a flush, and that valid and reserved entries fit the queue and the free word count matches the ring. It also checks that the input can always be admitted again once the host stops writing. It explores 3,307,200 states in about 215 s on one thread.
+
+The pipeline model (``rtr_queue_pipeline.m``) runs admission, the end stage, the entry write, the sweeps and release cycle by cycle. A packet's last beat in cycle t reaches the end stage in t + 1, where its unused words (or all of them, for a drop) are given back, and its entry is written in t + 3. A host write or a flush in cycle c closes the output from c + 1. The sweep takes the head and the tail of the queue in that first closed cycle and marks one entry per cycle from the head, and the close level is taken in the cycle of each entry write. The queue has two entries and the ring five words, and packets are two or three words long, which is the smallest case in which a first word can meet a queue that its predecessors will fill. Output 0 never closes. Output 1 can be disabled and enabled in any cycle, flushed, or have its ready stuck low for good. The model checks that valid and reserved entries never exceed the queue, that no entry is released while an output sends it, and that the input can always be admitted again once the host stops writing, also with output 1 stuck. It explores 80,800 states in about 8 s.
+
+Both models are cut down. An output's choice, ring reads, correction and buffer are folded into one state that may last any number of cycles, and a flush can come in any cycle of it, so neither the hold-off count nor a HOLDOFF of 0 is modelled. The next packet that an output chooses while the current one streams is left out, and so are upsets, the walk, deficit round robin, the route table and MAX_WORDS writes. In the message model a beat moves a whole ring word. The pipeline model has no start flag inside a packet and keeps no ring addresses, only the free word count.
+
+In the router as built, an output's own send pointer does the sweep, one entry per cycle, so an output that opens again simply stops marking and sends the entries it has not passed, and the third rule below holds by construction. Each rule can be switched off in the models, and each gives a counterexample that the router testbench replays:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule switched off
+     - Counterexample
+   * - An entry written while its output is closed is done at once
+     - Output 1 is disabled just before the entries of two packets for it are written. The sweep finds nothing, neither entry is ever released and the input stays out
+   * - The entry is reserved at the first word
+     - Three back-to-back two-word packets. The third is admitted before the first one's reservation is seen, and three packets need an entry in a queue of two
+   * - An output enabled again opens only when its sweep ends
+     - Output 1 is disabled and enabled in consecutive cycles. It chooses a packet that the sweep marks done in the same cycle, and the entry is released while it is sent
+   * - The sweep passes over the packet on the port
+     - Output 1 is disabled while it sends a packet. The entry is released before its last word is accepted, and its words can be overwritten
+   * - A release moves a send pointer off the freed entry
+     - A packet for output 1 only is released at the head while output 0's send pointer still points at it. The pointer is then behind the head, and the packets for output 0 behind it are never sent
+
 Router registers
 ----------------
 
