@@ -2102,7 +2102,7 @@ Every ring word is read through the SECDED decoder as its packet is sent. A sing
 The control state is triple-modular redundant with a majority vote and refresh every cycle: each input's ring pointers, admission state and framing state, each queue entry's valid, start, length, destination, poisoned and done bits, the queue's indices and send pointers, the deficit counters and turns, each output's packet state (input, ring address, words left, flushing), the output buffer's pointers, and all configuration. Each output register (data, start, poison, last and valid) is TMR with the vote at the port, because it can hold one word for the whole hold-off. A flipped copy is outvoted and rewritten at the next edge, changes nothing that can be seen at the ports, and counts once in TMR_FIXES. Ring data is protected by SECDED only.
 
 Router ordering models
-~~~~~~~~~~~~~~~~~~~~~~
+----------------------
 
 The release rule of the router's queues is checked by two more Murphi models in ``dv/model/murphi/`` (``make model``). Both run one input and both outputs, because the queues of different inputs share nothing but the outputs' time.
 
