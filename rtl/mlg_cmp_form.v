@@ -1,7 +1,8 @@
 // Code forming. A job is taken from the job queue together with its block's
 // half of the store, which is copied, parity checked and turned into the
 // fundamental sequence lengths of the chosen option in the same cycle. Two
-// more cycles turn the lengths into the positions of the sequence's ones.
+// more cycles turn the lengths into the positions of the sequence's ones and,
+// beside them, into the clipped sequence length.
 // Meanwhile the reference sample and the head (zero-block run and option ID)
 // go out, then the sequence in windows of 64 bits and the split remainders.
 // A block without compression sends its first three values with the head and
@@ -49,6 +50,8 @@ module mlg_cmp_form (
   localparam LEN_W = CMP_PIECE_LEN_W;
   localparam RUN_W = 5;
   localparam FS_LEN_W = 9;
+  localparam SUM_W = 12;
+  localparam PIECES_W = 2;
   localparam [FS_LEN_W-1:0] FS_MAX_SPLIT = 9'd192;
   localparam [FS_LEN_W-1:0] FS_MAX_SE = 9'd191;
   localparam [LEN_W-1:0] REF_LEN = CMP_PIX_W;
@@ -108,6 +111,15 @@ module mlg_cmp_form (
     begin
       sum = {1'b0, first} + {1'b0, second};
       sat_add = sum[POS_W] ? POS_MAX : sum[POS_W-1:0];
+    end
+  endfunction
+
+  function [PIECES_W-1:0] tail_pieces_of;
+    input [CMP_ID_W-1:0] option;
+    reg [CMP_K_W-1:0] k;
+    begin
+      k = (option == SE_CODE) ? {CMP_K_W{1'b0}} : option - CMP_ID_FS;
+      tail_pieces_of = (option > CMP_ID_FS + CMP_K_MAX) ? 2'd3 : k[3:2] + {1'b0, |k[1:0]};
     end
   endfunction
 
@@ -222,18 +234,21 @@ module mlg_cmp_form (
   reg [CMP_DELTA_W-1:0] frm_value_q[0:VALUES-1];
 
   // Option of the job being formed
+  // The tail's piece count is held beside the option, decoded before the
+  // write, because it decides the job's last piece and so the next pop.
   wire [CMP_ID_W-1:0] frm_option;
+  wire [PIECES_W-1:0] frm_tail_pieces;
   wire frm_pop;
 
   mlg_tmr_reg #(
-      .WIDTH      (CMP_ID_W),
-      .RESET_VALUE(CMP_ID_NO_COMP)
+      .WIDTH      (PIECES_W + CMP_ID_W),
+      .RESET_VALUE({2'd3, CMP_ID_NO_COMP})
   ) u_option (
       .clk        (clk),
       .rst_n      (rst_n),
       .tmr_wr_en  (frm_pop & frm_read_block),
-      .tmr_wr_data(frm_option_next),
-      .tmr_q      (frm_option),
+      .tmr_wr_data({tail_pieces_of(frm_option_next), frm_option_next}),
+      .tmr_q      ({frm_tail_pieces, frm_option}),
       .tmr_fix    (frm_tmr_fix)
   );
 
@@ -242,23 +257,45 @@ module mlg_cmp_form (
   wire [CMP_K_W-1:0] frm_k = frm_is_se ? {CMP_K_W{1'b0}} : frm_option - CMP_ID_FS;
 
   // Sequence length, clipped to what the option allows
-  wire [POS_W-1:0] frm_last_pos = frm_is_se ? frm_pos_full[PAIRS-1] : frm_pos_full[VALUES-1];
-  wire [FS_LEN_W-1:0] frm_seq_raw = {1'b0, frm_last_pos} + 1'b1;
-  wire [FS_LEN_W-1:0] frm_seq_max = frm_is_se ? FS_MAX_SE : FS_MAX_SPLIT - {1'b0, frm_k, 4'b0000};
-  reg [FS_LEN_W-1:0] frm_seq_len_q;
+  // The lengths are summed whole while the positions take their first step,
+  // and the sum is clipped in the next cycle. Unlike the positions, the sum
+  // does not saturate at 255, which makes no difference after the clip to at
+  // most 192 bits.
+  reg [SUM_W-1:0] frm_seq_sum;
+  integer term;
 
-  // Length taken as the positions complete, one cycle ahead of the first window
+  always @(*) begin
+    frm_seq_sum = {SUM_W{1'b0}};
+    for (term = 0; term < VALUES; term = term + 1) begin
+      if (!frm_is_se || term < PAIRS) begin
+        frm_seq_sum = frm_seq_sum + {{(SUM_W - POS_W) {1'b0}}, frm_pos_q[term]};
+      end
+    end
+  end
+
+  reg [SUM_W-1:0] frm_seq_sum_q;
+  wire [FS_LEN_W-1:0] frm_seq_max = frm_is_se ? FS_MAX_SE : FS_MAX_SPLIT - {1'b0, frm_k, 4'b0000};
+  wire frm_seq_clip = frm_seq_sum_q >= {{(SUM_W - FS_LEN_W) {1'b0}}, frm_seq_max};
+  wire [FS_LEN_W-1:0] frm_seq_len_next = frm_seq_clip ? frm_seq_max : frm_seq_sum_q[FS_LEN_W-1:0] + 1'b1;
+  wire [1:0] frm_seq_windows_next = frm_seq_len_next[7:6] + {1'b0, |frm_seq_len_next[5:0]};
+  reg [FS_LEN_W-1:0] frm_seq_len_q;
+  reg [1:0] frm_seq_final_q;
+
+  // Length and last window index ready one cycle ahead of the first window
   always @(posedge clk) begin
+    if (frm_phase_q == PHASE_LENGTHS) begin
+      frm_seq_sum_q <= frm_seq_sum;
+    end
     if (frm_phase_q == PHASE_HALF) begin
-      frm_seq_len_q <= (frm_seq_raw > frm_seq_max) ? frm_seq_max : frm_seq_raw;
+      frm_seq_len_q   <= frm_seq_len_next;
+      frm_seq_final_q <= frm_seq_windows_next - 1'b1;
     end
   end
 
   wire [FS_LEN_W-1:0] frm_seq_len = frm_seq_len_q;
-  wire [1:0] frm_seq_windows = frm_seq_len[7:6] + {1'b0, |frm_seq_len[5:0]};
   wire [FS_LEN_W-1:0] frm_seq_left = frm_seq_len - {1'b0, frm_index_q, 6'd0};
   wire [LEN_W-1:0] frm_seq_piece_len = (frm_seq_left >= FULL_SPAN) ? FULL_LEN : frm_seq_left[LEN_W-1:0];
-  wire frm_seq_last = frm_index_q == frm_seq_windows - 1'b1;
+  wire frm_seq_last = frm_index_q == frm_seq_final_q;
   wire [WINDOW_INDEX_W-1:0] frm_seq_align = -frm_seq_len[WINDOW_INDEX_W-1:0];
 
   // Window of the sequence, first bit in bit 63
@@ -310,7 +347,6 @@ module mlg_cmp_form (
     endcase
   end
 
-  wire [1:0] frm_tail_pieces = frm_is_nc ? 2'd3 : frm_k[3:2] + {1'b0, |frm_k[1:0]};
   wire [FS_LEN_W-1:0] frm_tail_bits = frm_is_nc ? RAW_TAIL_BITS : {1'b0, frm_k, 4'b0000};
   wire [FS_LEN_W-1:0] frm_tail_left = frm_tail_bits - {1'b0, frm_index_q, 6'd0};
   wire [LEN_W-1:0] frm_tail_piece_len = (frm_tail_left >= FULL_SPAN) ? FULL_LEN : frm_tail_left[LEN_W-1:0];
