@@ -344,7 +344,7 @@ Coder
 
 A block arrives in 8 cycles, two δ per cycle. ``mlg_cmp_cost`` accumulates, per block, the sum for the fundamental sequence, the sums of δ >> k for k = 1 to 10, the second-extension sum of γ + 1 over the pairs (from the small γ table in ``mlg_cmp_gamma``, with a flag for a pair sum of 32 or more) and an all-zero flag. Every cost is complete one cycle after the block's last beat, and ``mlg_cmp_select`` compares them in one cycle, in table order so that the lower ID wins a tie, and holds the choice in a TMR register.
 
-The δ are written into ``mlg_cmp_store``, two halves of 16 values with one even parity bit each, which alternate per block. The former (``mlg_cmp_form``) copies a nonzero block's half in one cycle when it takes the block, checks parity on that read and works from its own copy. We added the copy because a block of 196 to 217 bits takes about seven cycles to leave through a 32-bit packer, so the half would otherwise be overwritten before the block is coded. A block that fails parity is coded with no compression from the values read, so its code can never exceed its budget. The option of the block being formed is TMR-held as well. An all-zero block only increments the run count, and the run's code goes out in front of the next nonzero block, or at the tile end.
+The δ are written into ``mlg_cmp_store``, two halves of 16 values with one even parity bit each, which alternate per block. The former (``mlg_cmp_form``) copies a nonzero block's half in one cycle when it takes the block, checks parity on that read and works from its own copy. We added the copy because a block of 196 to 217 bits takes about seven cycles to leave through a 32-bit packer, so the half would otherwise be overwritten before the block is coded. A block that fails parity is coded with no compression from the values read, so its code can never exceed its budget. The option of the block being formed is TMR-held as well, together with the number of pieces that follow its fundamental sequences (remainders or raw values), which the former decodes before the write because that count decides where the block's code ends. An all-zero block only increments the run count, and the run's code goes out in front of the next nonzero block, or at the tile end.
 
 The former emits the block as pieces of up to 64 bits: the run code and ID with the first values, then the fundamental sequences, then the remainders. It needs at most seven cycles and two packer waits per block. From the edge that accepts a tile's last beat to the packer's end marker takes at most 14 cycles.
 
