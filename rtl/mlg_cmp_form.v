@@ -257,26 +257,31 @@ module mlg_cmp_form (
   wire [CMP_K_W-1:0] frm_k = frm_is_se ? {CMP_K_W{1'b0}} : frm_option - CMP_ID_FS;
 
   // Sequence length, clipped to what the option allows
-  // The lengths are summed whole while the positions take their first step,
-  // and the sum is clipped in the next cycle. Unlike the positions, the sum
-  // does not saturate at 255, which makes no difference after the clip to at
-  // most 192 bits.
-  reg [SUM_W-1:0] frm_seq_sum;
+  // Each half of the lengths is summed while the positions take their first
+  // step, and the two sums are added and clipped in the next cycle. Unlike
+  // the positions, the sums do not saturate at 255, which makes no
+  // difference after the clip to at most 192 bits.
+  reg [SUM_W-2:0] frm_seq_low;
+  reg [SUM_W-2:0] frm_seq_high;
   integer term;
 
   always @(*) begin
-    frm_seq_sum = {SUM_W{1'b0}};
-    for (term = 0; term < VALUES; term = term + 1) begin
-      if (!frm_is_se || term < PAIRS) begin
-        frm_seq_sum = frm_seq_sum + {{(SUM_W - POS_W) {1'b0}}, frm_pos_q[term]};
+    frm_seq_low  = {(SUM_W - 1) {1'b0}};
+    frm_seq_high = {(SUM_W - 1) {1'b0}};
+    for (term = 0; term < PAIRS; term = term + 1) begin
+      frm_seq_low = frm_seq_low + {{(SUM_W - 1 - POS_W) {1'b0}}, frm_pos_q[term]};
+      if (!frm_is_se) begin
+        frm_seq_high = frm_seq_high + {{(SUM_W - 1 - POS_W) {1'b0}}, frm_pos_q[PAIRS+term]};
       end
     end
   end
 
-  reg [SUM_W-1:0] frm_seq_sum_q;
+  reg [SUM_W-2:0] frm_seq_low_q;
+  reg [SUM_W-2:0] frm_seq_high_q;
+  wire [SUM_W-1:0] frm_seq_sum = {1'b0, frm_seq_low_q} + {1'b0, frm_seq_high_q};
   wire [FS_LEN_W-1:0] frm_seq_max = frm_is_se ? FS_MAX_SE : FS_MAX_SPLIT - {1'b0, frm_k, 4'b0000};
-  wire frm_seq_clip = frm_seq_sum_q >= {{(SUM_W - FS_LEN_W) {1'b0}}, frm_seq_max};
-  wire [FS_LEN_W-1:0] frm_seq_len_next = frm_seq_clip ? frm_seq_max : frm_seq_sum_q[FS_LEN_W-1:0] + 1'b1;
+  wire frm_seq_clip = frm_seq_sum >= {{(SUM_W - FS_LEN_W) {1'b0}}, frm_seq_max};
+  wire [FS_LEN_W-1:0] frm_seq_len_next = frm_seq_clip ? frm_seq_max : frm_seq_sum[FS_LEN_W-1:0] + 1'b1;
   wire [1:0] frm_seq_windows_next = frm_seq_len_next[7:6] + {1'b0, |frm_seq_len_next[5:0]};
   reg [FS_LEN_W-1:0] frm_seq_len_q;
   reg [1:0] frm_seq_final_q;
@@ -284,7 +289,8 @@ module mlg_cmp_form (
   // Length and last window index ready one cycle ahead of the first window
   always @(posedge clk) begin
     if (frm_phase_q == PHASE_LENGTHS) begin
-      frm_seq_sum_q <= frm_seq_sum;
+      frm_seq_low_q  <= frm_seq_low;
+      frm_seq_high_q <= frm_seq_high;
     end
     if (frm_phase_q == PHASE_HALF) begin
       frm_seq_len_q   <= frm_seq_len_next;
