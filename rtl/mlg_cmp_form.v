@@ -50,7 +50,8 @@ module mlg_cmp_form (
   localparam LEN_W = CMP_PIECE_LEN_W;
   localparam RUN_W = 5;
   localparam FS_LEN_W = 9;
-  localparam SUM_W = 12;
+  localparam HALF_SUM_W = 11;
+  localparam SUM_W = HALF_SUM_W + 1;
   localparam PIECES_W = 2;
   localparam [FS_LEN_W-1:0] FS_MAX_SPLIT = 9'd192;
   localparam [FS_LEN_W-1:0] FS_MAX_SE = 9'd191;
@@ -261,23 +262,23 @@ module mlg_cmp_form (
   // step, and the two sums are added and clipped in the next cycle. Unlike
   // the positions, the sums do not saturate at 255, which makes no
   // difference after the clip to at most 192 bits.
-  reg [SUM_W-2:0] frm_seq_low;
-  reg [SUM_W-2:0] frm_seq_high;
+  reg [HALF_SUM_W-1:0] frm_seq_low;
+  reg [HALF_SUM_W-1:0] frm_seq_high;
   integer term;
 
   always @(*) begin
-    frm_seq_low  = {(SUM_W - 1) {1'b0}};
-    frm_seq_high = {(SUM_W - 1) {1'b0}};
+    frm_seq_low  = {HALF_SUM_W{1'b0}};
+    frm_seq_high = {HALF_SUM_W{1'b0}};
     for (term = 0; term < PAIRS; term = term + 1) begin
-      frm_seq_low = frm_seq_low + {{(SUM_W - 1 - POS_W) {1'b0}}, frm_pos_q[term]};
+      frm_seq_low = frm_seq_low + {{(HALF_SUM_W - POS_W) {1'b0}}, frm_pos_q[term]};
       if (!frm_is_se) begin
-        frm_seq_high = frm_seq_high + {{(SUM_W - 1 - POS_W) {1'b0}}, frm_pos_q[PAIRS+term]};
+        frm_seq_high = frm_seq_high + {{(HALF_SUM_W - POS_W) {1'b0}}, frm_pos_q[PAIRS+term]};
       end
     end
   end
 
-  reg [SUM_W-2:0] frm_seq_low_q;
-  reg [SUM_W-2:0] frm_seq_high_q;
+  reg [HALF_SUM_W-1:0] frm_seq_low_q;
+  reg [HALF_SUM_W-1:0] frm_seq_high_q;
   wire [SUM_W-1:0] frm_seq_sum = {1'b0, frm_seq_low_q} + {1'b0, frm_seq_high_q};
   wire [FS_LEN_W-1:0] frm_seq_max = frm_is_se ? FS_MAX_SE : FS_MAX_SPLIT - {1'b0, frm_k, 4'b0000};
   wire frm_seq_clip = frm_seq_sum >= {{(SUM_W - FS_LEN_W) {1'b0}}, frm_seq_max};
