@@ -1,6 +1,7 @@
 // Conv1 datapath of one channel. Block-sum columns shift into a 3x3 window,
 // and each window is evaluated in the two cycles it stays, filters 0 to 7 in
-// the first and 8 to 15 in the second, through four pipelined stages. The 16
+// the first and 8 to 15 in the second, through four pipelined stages. Each
+// lane registers the kernel of the half it evaluates a cycle ahead. The 16
 // output bits of a window appear six cycles after its last column was
 // shifted in.
 module mlg_enc_conv1 #(
@@ -56,7 +57,9 @@ module mlg_enc_conv1 #(
   reg  [             VALID_DEPTH-1:0] cv1_valid_r;
 
   // Stage 1: masked row sums
+  wire                                cv1_half_next;
   wire                                cv1_half_s1;
+  reg  [        LANES*CONV1_TAPS-1:0] cv1_kernel_s1;
   wire [  CONV1_TAPS*BLOCK_SUM_W-1:0] cv1_taps_s1;
 
   wire [               ROW_SUM_W-1:0] cv1_win_row0_s1;
@@ -145,7 +148,8 @@ module mlg_enc_conv1 #(
   endgenerate
 
   // The first cycle after a shift takes the low half of the filters
-  assign cv1_half_s1 = cv1_shift_r ? HALF_FIRST : ~HALF_FIRST;
+  assign cv1_half_next = (cfg_enable & cv1_col_shift) ? HALF_FIRST : ~HALF_FIRST;
+  assign cv1_half_s1   = cv1_shift_r ? HALF_FIRST : ~HALF_FIRST;
 
   // Plus-one counts of the kernels
   genvar count_filter;
@@ -166,7 +170,6 @@ module mlg_enc_conv1 #(
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-      wire [  CONV1_TAPS-1:0] cv1_kernel_s1;
       wire [   ROW_SUM_W-1:0] cv1_row0_s1;
       wire [   ROW_SUM_W-1:0] cv1_row1_s1;
       wire [   ROW_SUM_W-1:0] cv1_row2_s1;
@@ -178,13 +181,20 @@ module mlg_enc_conv1 #(
       wire [      RESP_W-1:0] cv1_resp_s4;
       wire                    cv1_bit_s4;
 
+      // Kernel of the coming half
+      // The kernels are locked while the channel is enabled, so picking the
+      // half a cycle early gives the same kernel and keeps the half select
+      // and the kernel vote off the row sums.
+      always @(posedge clk) begin
+        cv1_kernel_s1[lane*CONV1_TAPS+:CONV1_TAPS] <= cv1_half_next ?
+            cfg_conv1_kernels[(LANES+lane)*CONV1_TAPS+:CONV1_TAPS] :
+            cfg_conv1_kernels[lane*CONV1_TAPS+:CONV1_TAPS];
+      end
+
       // Masked row sums
-      assign cv1_kernel_s1 = cv1_half_s1 ?
-          cfg_conv1_kernels[(LANES+lane)*CONV1_TAPS+:CONV1_TAPS] :
-          cfg_conv1_kernels[lane*CONV1_TAPS+:CONV1_TAPS];
-      assign cv1_row0_s1 = masked_row(cv1_taps_s1, cv1_kernel_s1, 0);
-      assign cv1_row1_s1 = masked_row(cv1_taps_s1, cv1_kernel_s1, 1);
-      assign cv1_row2_s1 = masked_row(cv1_taps_s1, cv1_kernel_s1, 2);
+      assign cv1_row0_s1 = masked_row(cv1_taps_s1, cv1_kernel_s1[lane*CONV1_TAPS+:CONV1_TAPS], 0);
+      assign cv1_row1_s1 = masked_row(cv1_taps_s1, cv1_kernel_s1[lane*CONV1_TAPS+:CONV1_TAPS], 1);
+      assign cv1_row2_s1 = masked_row(cv1_taps_s1, cv1_kernel_s1[lane*CONV1_TAPS+:CONV1_TAPS], 2);
 
       always @(posedge clk) begin
         cv1_row_sum_s2[lane*WIN_ROWS*ROW_SUM_W+:WIN_ROWS*ROW_SUM_W] <= {
