@@ -1,8 +1,9 @@
 // Band hasher lane of one channel. A tile is taken into a single slot and its
 // band keys are hashed against six generator rows per cycle, the first six in
-// the cycle of acceptance, so all 68 rows are done after 12 cycles. Markers
-// take the slot for one cycle and pass unchanged. Only the hash bits of the
-// word index and of the bit positions are accumulated.
+// the cycle of acceptance, so all 68 rows are done after 12 cycles. The rows
+// are the same for every tile, so each cycle's six are computed a cycle ahead,
+// and only their bits of the word index and the bit positions are kept.
+// Markers take the slot for one cycle and pass unchanged.
 module mlg_hasher #(
     parameter NUM_CHANNELS = 4,
     parameter BANK_DEPTH   = 4096
@@ -53,6 +54,11 @@ module mlg_hasher #(
   localparam integer LAST_CYCLE_NUM = HASH_CYCLES - 1;
   localparam [CYCLE_W-1:0] LAST_CYCLE = LAST_CYCLE_NUM[CYCLE_W-1:0];
   localparam IDX_BASE_W = 6;
+  localparam ROWS_KEEP_W = HASH_ROWS_PER_CYCLE * HASH_KEEP_W;
+  localparam CHAINS = 3;
+  localparam CHAIN_SEED = 0;
+  localparam CHAIN_START = 1;
+  localparam CHAIN_STEP = 2;
 
   input wire clk;
   input wire rst_n;
@@ -93,38 +99,43 @@ module mlg_hasher #(
   output wire [TIME_W-1:0] hsh_out_stamp;
 
   // Slot control
-  reg                                   hsh_full_r;
-  reg                                   hsh_done_r;
-  reg  [                   CYCLE_W-1:0] hsh_cycle_r;
-  wire                                  hsh_accept;
-  wire                                  hsh_accept_tile;
-  wire                                  hsh_last_cycle;
-  wire                                  hsh_step;
-  wire                                  hsh_out_take;
+  reg                                              hsh_full_r;
+  reg                                              hsh_done_r;
+  reg  [                              CYCLE_W-1:0] hsh_cycle_r;
+  wire                                             hsh_accept;
+  wire                                             hsh_accept_tile;
+  wire                                             hsh_last_cycle;
+  wire                                             hsh_step;
+  wire                                             hsh_out_take;
 
   // Item held in the slot
-  reg  [                    KIND_W-1:0] hsh_kind_r;
-  reg  [                     SIG_W-1:0] hsh_sig_r;
-  reg  [                  BRIGHT_W-1:0] hsh_bright_r;
-  reg  [               SAT_COUNT_W-1:0] hsh_satcnt_r;
-  reg  [              TILE_COORD_W-1:0] hsh_col_r;
-  reg  [              TILE_COORD_W-1:0] hsh_row_r;
-  reg  [                    FCFG_W-1:0] hsh_cfg_r;
-  reg  [                   FFLAG_W-1:0] hsh_flags_r;
-  reg                                   hsh_invalid_r;
-  reg  [                    TIME_W-1:0] hsh_stamp_r;
+  reg  [                               KIND_W-1:0] hsh_kind_r;
+  reg  [                                SIG_W-1:0] hsh_sig_r;
+  reg  [                             BRIGHT_W-1:0] hsh_bright_r;
+  reg  [                          SAT_COUNT_W-1:0] hsh_satcnt_r;
+  reg  [                         TILE_COORD_W-1:0] hsh_col_r;
+  reg  [                         TILE_COORD_W-1:0] hsh_row_r;
+  reg  [                               FCFG_W-1:0] hsh_cfg_r;
+  reg  [                              FFLAG_W-1:0] hsh_flags_r;
+  reg                                              hsh_invalid_r;
+  reg  [                               TIME_W-1:0] hsh_stamp_r;
 
-  // Generator
-  reg  [                    PRNG_W-1:0] hsh_prng_r;
-  reg  [                    PRNG_W-1:0] hsh_prng_seed;
-  wire [                    PRNG_W-1:0] hsh_prng_base;
-  wire [HASH_ROWS_PER_CYCLE*PRNG_W-1:0] hsh_rows;
+  // Generator rows, as kept bits per row and the last row's whole state
+  wire [                        CHAINS*PRNG_W-1:0] hsh_chain_in;
+  wire [CHAINS*(HASH_ROWS_PER_CYCLE-1)*PRNG_W-1:0] hsh_chain_links;
+  wire [                   CHAINS*ROWS_KEEP_W-1:0] hsh_chain_keep;
+  wire [                        CHAINS*PRNG_W-1:0] hsh_chain_last;
+  reg  [                          ROWS_KEEP_W-1:0] hsh_start_keep_r;
+  reg  [                               PRNG_W-1:0] hsh_start_last_r;
+  reg  [                          ROWS_KEEP_W-1:0] hsh_step_keep_r;
+  reg  [                               PRNG_W-1:0] hsh_step_last_r;
+  wire [                          ROWS_KEEP_W-1:0] hsh_keep_now;
 
   // Band accumulators
-  reg  [     MAX_BANDS*HASH_KEEP_W-1:0] hsh_acc_r;
-  wire [     MAX_BANDS*HASH_KEEP_W-1:0] hsh_acc_next;
-  wire [                 MAX_BANDS-1:0] hsh_band_on;
-  wire [                HASH_IDX_W-1:0] hsh_idx_mask;
+  reg  [                MAX_BANDS*HASH_KEEP_W-1:0] hsh_acc_r;
+  wire [                MAX_BANDS*HASH_KEEP_W-1:0] hsh_acc_next;
+  wire [                            MAX_BANDS-1:0] hsh_band_on;
+  wire [                           HASH_IDX_W-1:0] hsh_idx_mask;
 
   // Handshake
   assign hsh_accept = enc_out_valid & ~hsh_full_r;
@@ -173,44 +184,69 @@ module mlg_hasher #(
   end
 
   // Generator rows
-  // The slot is empty whenever a tile can be accepted, so the first six rows
-  // come straight from the seed and the state register is only used after.
-  // The seed is locked while the channel is enabled, so registering it
-  // costs nothing and takes the seed port off the six chained steps.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hsh_prng_seed <= {PRNG_W{1'b0}};
-    end else begin
-      hsh_prng_seed <= {~cfg_hash_seed, cfg_hash_seed};
-    end
-  end
-  assign hsh_prng_base = hsh_step ? hsh_prng_r : hsh_prng_seed;
+  // Three chains of six steps: the rows of the acceptance cycle from the
+  // seed, those of the first step from the last of these, and those of each
+  // later step from the last row held for the current one. The seed is
+  // locked while the channel is enabled, so the acceptance rows are simply
+  // refreshed every cycle.
+  assign hsh_chain_in[CHAIN_SEED*PRNG_W+:PRNG_W]  = {~cfg_hash_seed, cfg_hash_seed};
+  assign hsh_chain_in[CHAIN_START*PRNG_W+:PRNG_W] = hsh_start_last_r;
+  assign hsh_chain_in[CHAIN_STEP*PRNG_W+:PRNG_W]  = hsh_step_last_r;
 
+  genvar chain;
   genvar row;
   generate
-    for (row = 0; row < HASH_ROWS_PER_CYCLE; row = row + 1) begin : g_row
-      wire [PRNG_W-1:0] hsh_row_in;
+    for (chain = 0; chain < CHAINS; chain = chain + 1) begin : g_chain
+      for (row = 0; row < HASH_ROWS_PER_CYCLE; row = row + 1) begin : g_row
+        localparam ROW_INDEX = chain * HASH_ROWS_PER_CYCLE + row;
+        localparam LINK_INDEX = chain * (HASH_ROWS_PER_CYCLE - 1) + row;
+        wire [PRNG_W-1:0] hsh_row_in;
+        wire [PRNG_W-1:0] hsh_row_out;
 
-      if (row == 0) begin : g_first
-        assign hsh_row_in = hsh_prng_base;
-      end else begin : g_next
-        assign hsh_row_in = hsh_rows[(row-1)*PRNG_W+:PRNG_W];
+        if (row == 0) begin : g_first
+          assign hsh_row_in = hsh_chain_in[chain*PRNG_W+:PRNG_W];
+        end else begin : g_next
+          assign hsh_row_in = hsh_chain_links[(LINK_INDEX-1)*PRNG_W+:PRNG_W];
+        end
+
+        mlg_prng_step #(
+            .STEPS(1)
+        ) u_step (
+            .prng_in (hsh_row_in),
+            .prng_out(hsh_row_out)
+        );
+
+        assign hsh_chain_keep[ROW_INDEX*HASH_KEEP_W+:HASH_KEEP_W] = {
+          hsh_row_out[HASH_POS_LSB+:POS_VEC_W], hsh_row_out[0+:HASH_IDX_W]
+        };
+
+        if (row == HASH_ROWS_PER_CYCLE - 1) begin : g_last
+          assign hsh_chain_last[chain*PRNG_W+:PRNG_W] = hsh_row_out;
+        end else begin : g_link
+          assign hsh_chain_links[LINK_INDEX*PRNG_W+:PRNG_W] = hsh_row_out;
+        end
       end
-
-      mlg_prng_step #(
-          .STEPS(1)
-      ) u_step (
-          .prng_in (hsh_row_in),
-          .prng_out(hsh_rows[row*PRNG_W+:PRNG_W])
-      );
     end
   endgenerate
 
+  // Rows of the acceptance cycle
   always @(posedge clk) begin
-    if (hsh_accept_tile | hsh_step) begin
-      hsh_prng_r <= hsh_rows[(HASH_ROWS_PER_CYCLE-1)*PRNG_W+:PRNG_W];
+    hsh_start_keep_r <= hsh_chain_keep[CHAIN_SEED*ROWS_KEEP_W+:ROWS_KEEP_W];
+    hsh_start_last_r <= hsh_chain_last[CHAIN_SEED*PRNG_W+:PRNG_W];
+  end
+
+  // Rows of the next step
+  always @(posedge clk) begin
+    if (hsh_step) begin
+      hsh_step_keep_r <= hsh_chain_keep[CHAIN_STEP*ROWS_KEEP_W+:ROWS_KEEP_W];
+      hsh_step_last_r <= hsh_chain_last[CHAIN_STEP*PRNG_W+:PRNG_W];
+    end else if (hsh_accept_tile) begin
+      hsh_step_keep_r <= hsh_chain_keep[CHAIN_START*ROWS_KEEP_W+:ROWS_KEEP_W];
+      hsh_step_last_r <= hsh_chain_last[CHAIN_START*PRNG_W+:PRNG_W];
     end
   end
+
+  assign hsh_keep_now = hsh_step ? hsh_step_keep_r : hsh_start_keep_r;
 
   // Band keys and accumulation
   genvar band;
@@ -248,9 +284,8 @@ module mlg_hasher #(
       always @(*) begin
         hsh_sum = hsh_step ? hsh_acc_r[band*HASH_KEEP_W+:HASH_KEEP_W] : {HASH_KEEP_W{1'b0}};
         for (row_j = 0; row_j < HASH_ROWS_PER_CYCLE; row_j = row_j + 1) begin
-          hsh_sum = hsh_sum ^ ({HASH_KEEP_W{hsh_key_bits[row_j]}} & {
-              hsh_rows[row_j*PRNG_W+HASH_POS_LSB+:POS_VEC_W],
-              hsh_rows[row_j*PRNG_W+:HASH_IDX_W]});
+          hsh_sum = hsh_sum ^ ({HASH_KEEP_W{hsh_key_bits[row_j]}} &
+              hsh_keep_now[row_j*HASH_KEEP_W+:HASH_KEEP_W]);
         end
       end
 
