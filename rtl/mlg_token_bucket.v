@@ -34,7 +34,7 @@ module mlg_token_bucket #(
   localparam [DECISION_CNT_W-1:0] DECISION_FULL = DECISION_DEPTH;
   localparam [DECISION_CNT_W-1:0] DECISION_NONE = 0;
   localparam [TOKEN_W-1:0] PKT_CHARGE = PKT_BYTES << TOKEN_FRAC_W;
-  localparam LEVEL_SUM_W = TOKEN_W + 1;
+  localparam SUM_W = TOKEN_W + 2;
 
   reg [TOKEN_W-1:0] tlm_level_r;
   reg [DECISION_DEPTH-1:0] tlm_decision_r;
@@ -45,11 +45,25 @@ module mlg_token_bucket #(
   wire tlm_charge_now = tlm_frame_end & tlm_send_now;
 
   // Refill, charge and clip
+  // Both outcomes of the charge are summed beside their clip tests, so the
+  // frame end only picks one at the end. A clip test is the sign of
+  // L + step - depth - 1, one three-input sum instead of an add and a compare.
   wire [TOKEN_W-1:0] tlm_depth_level = {tlm_depth, {TOKEN_FRAC_W{1'b0}}};
-  wire [TOKEN_W-1:0] tlm_level_base = tlm_charge_now ? tlm_level_r - PKT_CHARGE : tlm_level_r;
-  wire [   LEVEL_SUM_W-1:0] tlm_level_sum = {1'b0, tlm_level_base} + {{(LEVEL_SUM_W - CNT_W) {1'b0}}, tlm_rate};
-  wire tlm_level_clip = tlm_level_sum > {1'b0, tlm_depth_level};
-  wire [TOKEN_W-1:0] tlm_level_next = tlm_level_clip ? tlm_depth_level : tlm_level_sum[TOKEN_W-1:0];
+  wire [SUM_W-1:0] tlm_level_wide = {2'b00, tlm_level_r};
+  wire [SUM_W-1:0] tlm_depth_less_one = {2'b11, ~tlm_depth_level};
+  wire [SUM_W-1:0] tlm_keep_step = {{(SUM_W - CNT_W) {1'b0}}, tlm_rate};
+  wire [SUM_W-1:0] tlm_charge_step = tlm_keep_step - {2'b00, PKT_CHARGE};
+
+  wire [TOKEN_W-1:0] tlm_keep_sum = tlm_level_r + tlm_keep_step[TOKEN_W-1:0];
+  wire [TOKEN_W-1:0] tlm_charge_sum = tlm_level_r + tlm_charge_step[TOKEN_W-1:0];
+  wire [SUM_W-1:0] tlm_keep_over = tlm_level_wide + tlm_keep_step + tlm_depth_less_one;
+  wire [SUM_W-1:0] tlm_charge_over = tlm_level_wide + tlm_charge_step + tlm_depth_less_one;
+
+  wire tlm_keep_clip = ~tlm_keep_over[SUM_W-1];
+  wire tlm_charge_clip = ~tlm_charge_over[SUM_W-1];
+  wire [TOKEN_W-1:0] tlm_keep_next = tlm_keep_clip ? tlm_depth_level : tlm_keep_sum;
+  wire [TOKEN_W-1:0] tlm_charge_next = tlm_charge_clip ? tlm_depth_level : tlm_charge_sum;
+  wire [TOKEN_W-1:0] tlm_level_next = tlm_charge_now ? tlm_charge_next : tlm_keep_next;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
