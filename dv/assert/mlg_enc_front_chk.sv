@@ -1,4 +1,4 @@
-// Bound checkers for the encoder front end and the pooled maps
+// Bound checkers for the encoder front end, conv1 and the pooled maps
 
 module mlg_enc_front_chk #(
     parameter READ_PHASE = 1'b0,
@@ -104,6 +104,40 @@ module mlg_enc_front_chk #(
 
 endmodule
 
+module mlg_enc_conv1_chk #(
+    parameter LANES = 8,
+    parameter CONV1_TAPS = 9
+) (
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          cfg_enable,
+    input logic [2*LANES*CONV1_TAPS-1:0] cfg_conv1_kernels,
+    input logic                          cv1_half_s1,
+    input logic [  LANES*CONV1_TAPS-1:0] cv1_kernel_s1
+);
+
+  logic [LANES*CONV1_TAPS-1:0] check_kernel_s1;
+
+  // Kernels of the half that stage 1 evaluates
+  assign check_kernel_s1 = cv1_half_s1 ? cfg_conv1_kernels[LANES*CONV1_TAPS+:LANES*CONV1_TAPS] :
+      cfg_conv1_kernels[0+:LANES*CONV1_TAPS];
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // The lane kernels are picked a cycle ahead, which is right only while the
+  // kernels hold still, as the register lock keeps them while enabled
+  a_kernels_locked :
+  assert property (cfg_enable && $past(cfg_enable) |-> $stable(cfg_conv1_kernels))
+  else $error("conv1 kernels changed while enabled");
+
+  a_kernel_half :
+  assert property ($past(rst_n) && $stable(cfg_conv1_kernels) |-> cv1_kernel_s1 == check_kernel_s1)
+  else $error("conv1 lane kernels are not those of the half in stage 1");
+
+endmodule
+
 module mlg_enc_maps_chk #(
     parameter TILE_COORD_W = 6,
     parameter MAP_WORD_SEL_W = 2,
@@ -185,6 +219,18 @@ bind mlg_enc_front mlg_enc_front_chk #(
     .fe_map_wr_word    (fe_map_wr_word),
     .fe_map_wr_data    (fe_map_wr_data),
     .fe_busy           (fe_busy)
+);
+
+bind mlg_enc_conv1 mlg_enc_conv1_chk #(
+    .LANES     (LANES),
+    .CONV1_TAPS(CONV1_TAPS)
+) u_enc_conv1_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .cfg_enable       (cfg_enable),
+    .cfg_conv1_kernels(cfg_conv1_kernels),
+    .cv1_half_s1      (cv1_half_s1),
+    .cv1_kernel_s1    (cv1_kernel_s1)
 );
 
 bind mlg_enc_maps mlg_enc_maps_chk #(
