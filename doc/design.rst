@@ -148,7 +148,7 @@ Front end
 
 A block sum needs two lines, so on an even line the pixel pairs are only summed and stored, and on the odd line each pair is added to the stored one. The line memory has one entry per block column (512 for 1,024 pixels) with the even line's pair sum and the two previous block rows of the current tile row. It is a single-port macro read and written on alternate cycles, which is enough because a block column needs one read and one write per two pixels.
 
-From block row 2 onward, every block sum completes a 3x3 window together with the two stored rows and the last two columns, which sit in registers. A window stays for two cycles, so ``mlg_enc_conv1`` evaluates filters 0 to 7 in the first and 8 to 15 in the second, through four pipeline stages. It computes a as 2 * (9 * P - n * S), where P sums the taps of weight +1 and n counts them, which equals 9 * A - Sw * S and needs only one adder tree per filter beside the shared window sum S. Windows never cross a tile edge, so the column registers restart at every tile.
+From block row 2 onward, every block sum completes a 3x3 window together with the two stored rows and the last two columns, which sit in registers. A window stays for two cycles, so ``mlg_enc_conv1`` evaluates filters 0 to 7 in the first and 8 to 15 in the second, through four pipeline stages. It computes a as 2 * (9 * P - n * S), where P sums the taps of weight +1 and n counts them, which equals 9 * A - Sw * S and needs only one adder tree per filter beside the shared window sum S. Each of the eight lanes registers the kernel of the half it will evaluate one cycle ahead, from the column shift that starts the window. The kernels are locked while the channel is enabled, so this gives the same kernel as a select in stage 1 would, and the half select and the kernel vote stay off the row sums. Windows never cross a tile edge, so the column registers restart at every tile.
 
 The horizontal pairs of the OR pool are combined in registers. Conv rows 0, 2 and 4 leave 48 pending bits per tile in the pending store, and rows 1, 3 and 5 OR their bits with them and write a finished pooled row into the accumulating half. The same pending word keeps the tile's running sum, saturated count and parity error flag, and the front end writes them as the tile's fourth map word when its last pixel is in. Every pooled-map word is written within 16 cycles (ENC_FRONT_DELAY) of the pixel that completes it, and the last write of a row lands at most 13 cycles after the row's last pixel. The encoder calls the row ready 16 cycles after it takes that pixel, which is the fixed delay F of the specification. The formal proof of the pooled maps relies on this contract, and the checker in ``dv/assert/mlg_enc_props_chk.sv`` asserts it of the real front end.
 
@@ -267,6 +267,8 @@ Timing
 ------
 
 The core clock is 96 MHz (10.42 ns). The paths that set it are the macro read (about 9.1 ns to the flip-flop at the macro), the SECDED decodes of 72 and 161 bits, the conv1 compare, the conv2 popcount and the APB read multiplexer. Each is given a pipeline stage of its own.
+
+Two loops are shortened without changing any latency. The hasher uses the same 68 generator rows for every tile, so it computes each cycle's six rows a cycle ahead: the acceptance rows from the seed in every cycle, and the rows of each step from the last row of the cycle before. The accumulators then see only registered rows. The token bucket sums the level with and without the packet charge in parallel, each with its clip test folded into one three-input sum (the sign of L + step - depth - 1), and the frame end only picks one result at the end of the cycle.
 
 .. list-table::
    :header-rows: 1
