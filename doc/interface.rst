@@ -2308,6 +2308,8 @@ Refused writes:
 * MAX_WORDSi is refused unless input i is disabled and EMPTYi is set, and unless 2 <= value <= 256 and the value is no more than QUANTUMio of every output o.
 * QUANTUMio is refused when the value is below MAX_WORDSi.
 
+The value checked is the field as it would be stored (bits 8:0 of the write data for MAX_WORDS, bits 11:0 for QUANTUM). Bits outside a field are ignored, so writing 0x1000 to a QUANTUM stores 0 and is refused.
+
 Every other write is accepted. A route table entry, DEFAULT_ROUTE, QUANTUM and HOLDOFF may change under traffic. A route change applies from the next packet's word 0 as given in Routing, a QUANTUM change from the next turn of that input at that output, and a HOLDOFF change from the next edge, compared with the count as it stands.
 
 The counters follow their events with a delay of at most four cycles. At the end of traffic, when every queue is empty, for each input i and output o that the input's packets were routed to, PACKETS_OUTo counts plus FLUSHEDo counts cover every packet queued for o exactly once.
@@ -2350,4 +2352,35 @@ Router wrapper
 
 The router's wrapper uses the detector's WIR, WBY, boundary cell and W_SAFE units, the same serial port, the same six instructions with the same opcodes, and the same rules for test instructions, W_SAFE and wrapper reset (see Test wrapper). W_SAFE drives every ``rin_tready``, every ``rout_tvalid`` and both interrupts to zero at the pins and drives the core's view of every ``rin_tvalid`` and ``rout_tready`` to zero, all on one ``clk`` edge. ``rout_tdata``, ``rout_tuser`` and ``rout_tlast`` are not forced. APB is held only between accesses, as in the detector.
 
-The WBR has one cell on every functional bit of ``mlg_rtr_core``, in the port order of the Router ports table from ``wsi`` to ``wso``, inputs first, each bus from bit 0 upwards.
+The WBR has one cell on every functional bit of ``mlg_rtr_core``, in the port order of the Router ports table from ``wsi`` to ``wso``, inputs first, each bus from bit 0 upwards.  The default build has 308 cells (196 for inputs and 112 for outputs) and the small build 199 (125 and 74).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - First cell, default build
+     - First cell, small build
+   * - ``rin_tdata``, ``rin_tuser``, ``rin_tlast``, ``rin_tvalid``
+     - 0, 128, 132, 136
+     - 0, 64, 66, 68
+   * - ``rout_tready``
+     - 140
+     - 70
+   * - ``apb_paddr``, ``apb_psel``, ``apb_penable``, ``apb_pwrite``
+     - 142, 154, 155, 156
+     - 71, 83, 84, 85
+   * - ``apb_pwdata``, ``apb_pstrb``, ``apb_pprot``
+     - 157, 189, 193
+     - 86, 118, 122
+   * - ``rin_tready``
+     - 196
+     - 125
+   * - ``rout_tdata``, ``rout_tuser``, ``rout_tlast``, ``rout_tvalid``
+     - 200, 264, 268, 270
+     - 127, 159, 161, 162
+   * - ``apb_prdata``, ``apb_pready``, ``apb_pslverr``
+     - 272, 304, 305
+     - 163, 195, 196
+   * - ``irq_error``, ``irq_event``
+     - 306, 307
+     - 197, 198
