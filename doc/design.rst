@@ -251,7 +251,7 @@ The APB front end decides every access at the edge that ends its setup phase. It
 Test wrapper
 ------------
 
-``mlg_top`` places ``mlg_core`` inside the P1500 wrapper. Every functional bit passes one ``mlg_wbr_cell``, which holds a shift flip-flop that also captures, an update flip-flop, and a multiplexer that hands on either the functional value or the update stage. The cells form a single chain, generated over two vectors that pack the inputs and the outputs in the order of the specification (440 cells in the default build, 377 in the small one). ``mlg_wrapper_wir`` holds the WIR, WBY and the serial output, decodes the instruction and gates the three enables. All of this runs on ``wrck`` and is reset by ``wrstn`` alone, so a core reset never loses the instruction.
+``mlg_top`` places ``mlg_core`` inside the P1500 wrapper. Every functional bit passes one ``mlg_wbr_cell``, which holds a shift flip-flop that also captures, an update flip-flop, and a multiplexer that hands on either the functional value or the update stage. The cells form a single chain, built by ``mlg_wrapper_chain`` over two vectors that pack the inputs and the outputs in the order of the specification (440 cells in the default build, 377 in the small one). The compressor's and the router's wrappers use the same chain module with their own widths. ``mlg_wrapper_wir`` holds the WIR, WBY and the serial output, decodes the instruction and gates the three enables. All of this runs on ``wrck`` and is reset by ``wrstn`` alone, so a core reset never loses the instruction.
 
 The test instructions switch the cell multiplexers from two select flip-flops that are loaded at the WIR update, so no decode of the instruction bits can glitch while the WIR changes. We do not synchronize these selects, because in WS_EXTEST, WS_INTEST_RING and W_CLAMP the controller stops ``clk`` and pulses it once per update, so there is nothing for a synchronizer to resolve. The core has seen test values by then anyway and must be reset before functional use.
 
@@ -607,3 +607,89 @@ With N = 11 the packet has 16 words, and its packet data length field is 4 x 16 
    * - 15
      - 0x0000AAAC
      - error control word, the CRC-16 of words 0 to 14
+
+Downlink packet router
+----------------------
+
+The router is the third block, with its own top, ``mlg_rtr_top``. It shares with the other two the SECDED encoder and decoder (64 data bits and 8 check bits, as in the Bloom memory), ``mlg_tmr_reg``, the saturating counters, the population count, ``mlg_ram_2p``, the reset synchronizer and the wrapper's WIR, chain, cell and W_SAFE units. Everything else is per input or per output, so the inputs meet only in the outputs' time.
+
+.. code-block:: text
+
+   rin[i] -> ingest[i] --- port A ---> ring[i] 512 x 72 --- port B ---> output[o] -> rout[o]
+             framing,      (walk[i]:   SECDED          (walk[i]:        buffer, SECDED,
+             checks,        ingest      2 x 32 + 8      slot phase o,   TMR output register,
+             route lookup   first,      two-port        walk in free    hold-off and flush
+                |           write-backs macros          slots)              ^
+                v           in the gaps)                                    |
+             queue[i]: 16 entries (TMR), ring pointers, send pointer per output
+                |      release when every done bit is set                   |
+                +---- heads of every queue ---> sched[o]: deficit round robin (TMR)
+   APB -> host (TMR registers, route table, refusals, counters, causes) -> irq_error, irq_event
+
+   mlg_rtr_top = mlg_rtr_core inside its P1500 wrapper (308 cells, 199 in the small build)
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Module
+     - Instances
+     - Job
+   * - Ingest
+     - ``mlg_rtr_ingest``
+     - one per input
+     - Input states, header and length checks, route lookup, drops by kind, ring word pairs with check bits, ``rin_tready``
+   * - Queue
+     - ``mlg_rtr_queue``
+     - one per input
+     - Ring write, start and release pointers, room, 16 entries with done bits, a send pointer per output with the close sweep, release
+   * - Scheduler
+     - ``mlg_rtr_sched``
+     - one per output
+     - Deficit round robin over the queue heads, one choice held ahead of the output
+   * - Output
+     - ``mlg_rtr_output``
+     - one per output
+     - Ring reads in its slot phase, a four-entry buffer with check bits, correction, the TMR output register voted at the port, hold-off and flush
+   * - Walk
+     - ``mlg_rtr_walk``
+     - one per input ring
+     - Port A and port B arbitration, the scrub walk of waiting words, a write-back queue of two, counting each correction once
+   * - Host
+     - ``mlg_rtr_host`` with ``mlg_rtr_host_regs``
+     - one
+     - APB4, TMR configuration and route table, refusals, counters, causes, interrupts
+   * - Wrapper
+     - ``mlg_rtr_wrapper``
+     - one
+     - WIR, WBY and the boundary chain, W_SAFE forcing with the APB hold
+
+Inputs
+~~~~~~
+
+The ingest registers a word as it is accepted, frames and checks it in the next cycle, and hands its ring write, entry push or drop to the queue one cycle later. The route table is compared with word 0's APID while word 0 is framed, the lowest matching entry is picked in the next cycle, and the verdict joins the checks of word 1, so an unpermitted or unrouted packet is dropped at word 1 like a length error. Words are paired into ring words with their check bits, and a drop simply moves the write pointer back to the packet's start, so the next packet overwrites the dropped one.
+
+A packet reserves its queue entry and MAX_WORDS of ring at its start flag. The reservation count is rebuilt every cycle from the ingest's TMR state (the open packet and one whose end is still in the pipeline), rather than kept as a counter fed by pulses, because a single upset in such a pulse would leak an entry for good. ``rin_tready`` between packets is a registered room flag. Inside a packet it is always high, because the reservation already covers the largest packet.
+
+A good end writes the entry at the tail two cycles after the last word, in the same cycle as the last ring write, so an output can read the packet from the next cycle on. Each output has its own send pointer into the queue. It stops at an entry that is destined for that output and not done for it, and passes over the others one per cycle. While the output is closed, the same pointer marks every entry it passes as done, which is the close sweep, and an entry written while the output is closed gets its done bit at once. The entry at the release index leaves the queue as soon as all its done bits are set, one per cycle, and its ring words become free.
+
+Outputs
+~~~~~~~
+
+The scheduler registers the heads of every queue and takes one in the next cycle when its choice register is empty and the output is open. It prefers the turn input's head while that fits the input's deficit, and otherwise starts the next input's turn with a new quantum. A queue that is still passing over another output's entries has a packet pending but no head yet, and the scheduler then waits for it instead of skipping the turn. The choice waits in a TMR register until the output starts it.
+
+The output reads one ring word per read, in cycles where the slot phase equals its index, so each output has half of every ring's read port and the two outputs never meet. Read data is registered straight from the macro, decoded in the next stage and written into a four-entry buffer with its check bits, and it is corrected as it loads the output register. Up to three packets can be open at once, from the one at the port to the one being read, so 2-word packets can follow each other without a gap. A backlogged output therefore sends a packet of L words in L + (L mod 2) cycles. The output register (data, start, poison, last and valid) is three copies with the vote at the port, so an upset during a long hold-off never changes a presented word.
+
+The hold-off count runs on the core's view of the handshake and stops while the wrapper forces it. At the limit the output raises its closed level, hands back every open packet and its choice as done (one per cycle), and keeps the presented word until it is accepted.
+
+Ring ports and upsets
+~~~~~~~~~~~~~~~~~~~~~
+
+Each ring is two 512x32 and one 512x8 two-port macros (256-word parts in the small build). Port A writes and port B reads, and the walk of each ring owns both. Port B goes to the output whose slot phase it is, and in the slots no output takes, the walk reads the words of the valid entries, oldest first. Single errors found by an output or by the walk enter a write-back queue of two. A find is counted only when its address is not already pending or just written back, so a word read by both outputs counts once. Write-backs go on port A in cycles that the ingest leaves free, never to the address that port B reads in the same cycle, and a write-back whose word has been released or rewritten meanwhile is dropped. A double error found by the walk or an output sets the entry's poisoned flag, and the queue counts the flag's rising edge, so a packet counts once in UNCORRECTABLE.
+
+The ingest's stage registers hold a word for one or two cycles before its check bits exist, so an upset there is not seen by SECDED. That window is the same as in the compressor's packer and is listed in the known issues.
+
+Host
+~~~~
+
+``mlg_rtr_host_regs`` holds the configuration and route table in TMR registers, and checks a MAX_WORDS or QUANTUM write against the stored fields and the queue state at the edge that ends the setup phase. ``mlg_rtr_host`` registers the read word, PREADY and PSLVERR at the same edge, as in the other two blocks, and keeps the 32-bit counters, whose increments are registered first, the TMR fix sum of every unit and the interrupt causes.
