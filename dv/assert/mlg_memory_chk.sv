@@ -51,9 +51,18 @@ module mlg_memory_chk #(
     return gap;
   endfunction
 
+  // Out of reset for a whole cycle
+  // The reset synchronizer releases at an edge whose flip-flops still see
+  // reset, so a check that looks one cycle back starts an edge later.
+  logic settled;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) settled <= 1'b0;
+    else settled <= 1'b1;
+  end
+
   // The wheel runs freely from reset
   a_wheel_counts :
-  assert property (##1 mem_cycle == $past(mem_cycle) + 1'b1);
+  assert property (settled |=> mem_cycle == $past(mem_cycle) + 1'b1);
 
   // Table in force, from the start of the wheel after its sample
   logic [63:0] table_now;

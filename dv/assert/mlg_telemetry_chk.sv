@@ -115,11 +115,20 @@ module mlg_token_bucket_chk (
   a_count_range :
   assert property (tlm_decision_cnt <= 4);
 
+  // Out of reset for a whole cycle
+  // The reset synchronizer releases at an edge whose flip-flops still see
+  // reset, so a check that looks one cycle back starts an edge later.
+  logic settled;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) settled <= 1'b0;
+    else settled <= 1'b1;
+  end
+
   // Level never above the depth it was clipped to
   a_level_clipped :
   assert property (##1 tlm_level <= {$past(tlm_depth), 16'h0000});
   a_disabled_full :
-  assert property (!tlm_enable |=> tlm_level == {$past(tlm_depth), 16'h0000});
+  assert property (settled && !tlm_enable |=> tlm_level == {$past(tlm_depth), 16'h0000});
 
 endmodule
 
