@@ -35,7 +35,7 @@ Checks not run or not complete
    * - Fault-free TMR in the proofs
      - Every proof assumes that the TMR registers hold their value.
    * - Compressor ring order
-     - ``mlg_cmp_ring_order`` is bounded to 18 cycles at a ring of 8 words with a tile limit of 2 words, which reaches no reuse of a ring address by a later tile, so the overwrite check is proved only for the first lap. Unbounded attempts with PDR were stopped undecided after four minutes at this size and five at a ring of 16 words. The packet unit takes the ring size and tile limit as parameters for this, with the specified 512 words and 99 words as defaults. The ring array is cut: reads of the watched address return its word with its check bits, and every other read returns free data, so ring upsets are not proved. The proof assumes one reset, admissions only in the cycle after a cycle with room, words and ends only of admitted tiles, and at most 2 words per tile. That every queued word is eventually sent is not proved, only that it leaves correctly when its packet is sent.
+     - ``mlg_cmp_ring_order`` is proved unbounded by k-induction (k = 2) at rings of 4 and 8 words with a tile limit of 2 words, so the overwrite check and the order of the code words hold over any number of laps of the ring, and its cover run sends a word of the third lap at the ring of 4 words. The specified ring of 512 words and tile limit of 99 words are not proved. The ring array is cut: reads of the watched address return its word with its check bits, and every other read returns free data, so ring upsets are not proved. The proof assumes one reset, admissions only in the cycle after a cycle with room, words and ends only of admitted tiles, and at most 2 words per tile, and it merges the three copies of each TMR register into one. That every queued word is eventually sent is not proved, only that it leaves correctly when its packet is sent. The lemmas that make the properties inductive about the design alone (queue entries, reservation, room flags and read pointer) are also concurrent assertions in the packet unit's checker, while those about the watched word exist only in the proof.
    * - Compressor packer and first word
      - ``mlg_cmp_packer_bits`` assumes one reset, pieces of 1 to 64 bits and at most 3168 code bits per tile, so the cut of a longer tile is proved only in simulation. ``mlg_cmp_first_word`` proves the packet unit's share of the first-word bound, 6 cycles from the packer's good end, with the ring array cut and one reset assumed. The whole 40-cycle bound from the tile's last beat on ``mlg_cmp_core`` is not proved.
    * - Coverage figures

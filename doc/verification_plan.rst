@@ -226,8 +226,8 @@ Formal properties
      - A good end that finds the packet unit's queue empty and nothing being sent has its packet's first word presented no later than 6 cycles after its edge while ``pkt_tready`` is high. The ring array is cut.
      - PDR, unbounded
    * - ``mlg_cmp_ring_order``
-     - A watched code word is not overwritten before the packetizer reads it and leaves unchanged at its place in its own packet, after the packets queued ahead of it, at a ring of 8 words and a tile limit of 2 words under the admission contract. The ring array is cut.
-     - BMC, 18 cycles
+     - A watched code word is not overwritten before the packetizer reads it and leaves unchanged at its place in its own packet, after the packets queued ahead of it, over any number of laps of rings of 4 and 8 words, with a tile limit of 2 words under the admission contract. The ring array is cut and the copies of each TMR register are merged. The cover task sends a word of the third lap at the ring of 4 words.
+     - k-induction, k = 2
 
 No false absence with the real memory is proved in one job for one band (``mlg_presence_memory``), and for every band in two parts: the memory keeps grant order with every requester in play, and learning control never loses a live signature against a memory that keeps it. Every legal slot table meets the spacing that the service jobs assume, because the legal rules are stricter. The simulation forms of the properties are in ``dv/assert/`` and run in the memory, learning control and scrubber unit tests and in every top-level test. The compressor's proofs have theirs in the packer and packet unit checkers, which run in ``tb_cmp_coder`` and ``tb_cmp_packet``. There the packer's words are compared with every bit of the tile's code, and the packet unit's code words with every word of its good tiles, so a changed word must end in a poisoned packet.
 

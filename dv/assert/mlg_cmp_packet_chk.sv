@@ -217,24 +217,33 @@ module mlg_cmp_packet_chk (
 endmodule
 
 module mlg_cmp_queue_chk (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       pck_word_valid,
-    input logic       pck_end_valid,
-    input logic       pck_end_drop,
-    input logic       ing_admit,
-    input logic       pkt_take,
-    input logic       pkt_release,
-    input logic       pkt_pending,
-    input logic [9:0] pkt_wr_ptr,
-    input logic [9:0] pkt_start_ptr,
-    input logic [9:0] pkt_free_ptr,
-    input logic [3:0] pkt_open_q,
-    input logic [3:0] pkt_count,
-    input logic [7:0] pkt_entry_valid,
-    input logic [2:0] pkt_send_index,
-    input logic [2:0] pkt_head_index
+    input logic        clk,
+    input logic        rst_n,
+    input logic        pck_word_valid,
+    input logic        pck_end_valid,
+    input logic        pck_end_drop,
+    input logic        ing_admit,
+    input logic        pkt_take,
+    input logic        pkt_release,
+    input logic        pkt_pending,
+    input logic [ 9:0] pkt_wr_ptr,
+    input logic [ 9:0] pkt_start_ptr,
+    input logic [ 9:0] pkt_free_ptr,
+    input logic [ 3:0] pkt_open_q,
+    input logic [ 3:0] pkt_count,
+    input logic [ 7:0] pkt_entry_valid,
+    input logic [ 2:0] pkt_send_index,
+    input logic [ 2:0] pkt_head_index,
+    input logic [79:0] pkt_entry_start,
+    input logic [55:0] pkt_entry_words,
+    input logic [11:0] pkt_committed,
+    input logic        pkt_room_one,
+    input logic        pkt_room_two
 );
+
+  localparam int RING_WORDS = 512;
+  localparam int TILE_WORDS = 99;
+  localparam int DEPTH = 8;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -264,6 +273,44 @@ module mlg_cmp_queue_chk (
   a_admit_known :
   assert property (!$isunknown({ing_admit, pck_word_valid, pck_end_valid}));
 
+  // Reservation: the words of queued packets and a full tile for every open
+  // one fit the ring, also after the admissions that the room flags allow
+  a_reservation :
+  assert property (int'(pkt_committed) + TILE_WORDS * int'(pkt_open_q) <= RING_WORDS);
+  a_room_one :
+  assert property (pkt_room_one |-> int'(pkt_committed) + TILE_WORDS * (int'(pkt_open_q) + 1) <= RING_WORDS &&
+                   int'(pkt_count) + int'(pkt_open_q) + 1 <= DEPTH);
+  a_room_two :
+  assert property (pkt_room_two |-> int'(pkt_committed) + TILE_WORDS * (int'(pkt_open_q) + 2) <= RING_WORDS &&
+                   int'(pkt_count) + int'(pkt_open_q) + 2 <= DEPTH);
+  a_no_open_words :
+  assert property (pkt_open_q == 4'd0 |-> pkt_wr_ptr == pkt_start_ptr);
+
+  // Entries from the release pointer to the push pointer are valid, each
+  // starts where the one before it ends, inside the queued words, and the
+  // last ends at the open tile's start
+  logic [2:0] tail_index;
+  assign tail_index = pkt_head_index + pkt_count[2:0];
+
+  for (genvar i = 0; i < DEPTH; i++) begin : g_entry
+    logic [9:0] entry_start;
+    logic [9:0] entry_end;
+    logic [9:0] next_start;
+    logic [2:0] offset;
+    assign entry_start = pkt_entry_start[10*i+:10];
+    assign entry_end = entry_start + 10'(pkt_entry_words[7*i+:7]);
+    assign next_start = 3'(i + 1) == tail_index ? pkt_start_ptr : pkt_entry_start[10*((i+1)%DEPTH)+:10];
+    assign offset = 3'(i) - pkt_head_index;
+
+    a_entry_valid :
+    assert property (pkt_entry_valid[i] == ({1'b0, offset} < pkt_count));
+    a_entry_chain :
+    assert property (pkt_entry_valid[i] |-> int'(pkt_entry_words[7*i+:7]) <= TILE_WORDS && entry_end == next_start);
+    a_entry_inside :
+    assert property (pkt_entry_valid[i] |-> (entry_end - pkt_free_ptr) <= (pkt_start_ptr - pkt_free_ptr) &&
+                     (entry_start - pkt_free_ptr) <= (entry_end - pkt_free_ptr));
+  end
+
 endmodule
 
 module mlg_cmp_send_chk (
@@ -282,7 +329,14 @@ module mlg_cmp_send_chk (
     input logic       pkt_send_fixed,
     input logic       pkt_walk_fixed,
     input logic       pkt_wb_en,
-    input logic       pkt_wb_reached
+    input logic       pkt_wb_reached,
+    input logic       pkt_active,
+    input logic [2:0] pkt_phase,
+    input logic [6:0] pkt_ctx_words,
+    input logic [9:0] pkt_rd_ptr,
+    input logic       pkt_pending,
+    input logic [9:0] pkt_next_start,
+    input logic [9:0] pkt_tile_start
 );
 
   default clocking cb @(posedge clk);
@@ -310,6 +364,20 @@ module mlg_cmp_send_chk (
   // One corrected event per cycle
   a_one_correction :
   assert property (!(pkt_send_fixed && pkt_walk_fixed));
+
+  // Read pointer: the words left of the packet being issued end where the
+  // next entry or the open tile starts, and between packets it waits there
+  logic [9:0] packet_end;
+  assign packet_end = pkt_pending ? pkt_next_start : pkt_tile_start;
+
+  a_read_ptr_idle :
+  assert property (!pkt_active |-> pkt_phase == 3'd0 && pkt_rd_ptr == packet_end);
+  a_read_ptr_packet :
+  assert property (pkt_active |-> pkt_rd_ptr + 10'(pkt_left) == packet_end);
+  a_left_by_phase :
+  assert property (pkt_active |-> (pkt_phase < 3'd4) ? pkt_left == pkt_ctx_words :
+                   (pkt_phase == 3'd4) ? pkt_left != 7'd0 && pkt_left <= pkt_ctx_words : pkt_phase == 3'd5 &&
+                   pkt_left == 7'd0);
 
 endmodule
 
@@ -369,7 +437,30 @@ bind mlg_cmp_queue mlg_cmp_queue_chk u_queue_chk (
       g_entry[0].u_entry.tmr_q[19]
     }),
     .pkt_send_index(pkt_send_index),
-    .pkt_head_index(pkt_head_index)
+    .pkt_head_index(pkt_head_index),
+    .pkt_entry_start({
+      g_entry[7].u_entry.tmr_q[16:7],
+      g_entry[6].u_entry.tmr_q[16:7],
+      g_entry[5].u_entry.tmr_q[16:7],
+      g_entry[4].u_entry.tmr_q[16:7],
+      g_entry[3].u_entry.tmr_q[16:7],
+      g_entry[2].u_entry.tmr_q[16:7],
+      g_entry[1].u_entry.tmr_q[16:7],
+      g_entry[0].u_entry.tmr_q[16:7]
+    }),
+    .pkt_entry_words({
+      g_entry[7].u_entry.tmr_q[6:0],
+      g_entry[6].u_entry.tmr_q[6:0],
+      g_entry[5].u_entry.tmr_q[6:0],
+      g_entry[4].u_entry.tmr_q[6:0],
+      g_entry[3].u_entry.tmr_q[6:0],
+      g_entry[2].u_entry.tmr_q[6:0],
+      g_entry[1].u_entry.tmr_q[6:0],
+      g_entry[0].u_entry.tmr_q[6:0]
+    }),
+    .pkt_committed(pkt_committed),
+    .pkt_room_one(pkt_room_one_r),
+    .pkt_room_two(pkt_room_two_r)
 );
 
 bind mlg_cmp_send mlg_cmp_send_chk u_send_chk (
@@ -388,5 +479,12 @@ bind mlg_cmp_send mlg_cmp_send_chk u_send_chk (
     .pkt_send_fixed (pkt_send_fixed_r),
     .pkt_walk_fixed (pkt_walk_fixed_r),
     .pkt_wb_en      (pkt_wb_en),
-    .pkt_wb_reached (pkt_wb_reached)
+    .pkt_wb_reached (pkt_wb_reached),
+    .pkt_active     (pkt_active_r),
+    .pkt_phase      (pkt_phase_r),
+    .pkt_ctx_words  (pkt_ctx_words_r),
+    .pkt_rd_ptr     (pkt_rd_ptr),
+    .pkt_pending    (pkt_pending),
+    .pkt_next_start (pkt_next_start),
+    .pkt_tile_start (pkt_tile_start)
 );
