@@ -370,14 +370,15 @@ $(MODEL_DIR)/%.result: dv/model/murphi/%.m FORCE
 # give the results of their jobs in CHECK_JOBS_<goal>, what those need built
 # first in CHECK_BUILDS_<goal>, the commands that clear their old results in
 # CHECK_CLEAR_<goal>, and a recipe that judges them. The goals of one command
-# run all their jobs together on JOBS slots. The builds of the long jobs come
-# first, beside lint and elab, so that the long jobs can start at once. Then
-# two lanes share the slots: one runs the harness and other long tests,
-# longest first, and the other the rest, formal proofs first. Within one make
-# a job whose build has just finished would start only after every other job
-# that can run. Each goal then prints its summary in the order given and
-# fails on its own results, and a failed goal does not stop the ones after
-# it.
+# run all their jobs together on JOBS slots. The builds come first, beside
+# lint and elab, and each of the longest harness tests (HARNESS_FIRST_RESULTS)
+# starts as soon as its own harness is built. Once every build is done, two
+# lanes share the slots: one runs the other harness and long tests, longest
+# first, and the other the rest, formal proofs first. Within one make a job
+# whose build has just finished would start only after every other job that
+# can run, which is why the first tests and the lanes run in sub-makes of
+# their own. Each goal then prints its summary in the order given and fails
+# on its own results, and a failed goal does not stop the ones after it.
 
 CHECK_GOALS := lint elab formal mutants coverage test test-top
 CHECK_ASKED ?= $(filter $(CHECK_GOALS),$(patsubst all,lint test elab,$(or $(MAKECMDGOALS),all)))
@@ -413,18 +414,37 @@ unique = $(if $(1),$(firstword $(1)) $(call unique,$(filter-out $(firstword $(1)
 CHECK_ALL := $(call unique,$(foreach goal,$(CHECK_ASKED),$(CHECK_JOBS_$(goal))))
 CHECK_BUILDS := $(call unique,$(foreach goal,$(filter-out lint elab,$(CHECK_ASKED)) $(filter lint elab,$(CHECK_ASKED)), \
 	$(CHECK_BUILDS_$(goal))))
-CHECK_LONG := $(call unique,$(filter $(CHECK_ALL),$(HARNESS_FIRST_RESULTS) $(COVERAGE_FIRST_RESULTS) \
-	$(HARNESS_RESULTS)))
-CHECK_REST := $(call unique,$(filter-out $(CHECK_LONG) $(CHECK_BUILDS),$(filter $(CHECK_ALL),$(FORMAL_RESULTS) \
-	$(MUTANT_RESULT)) $(CHECK_ALL)))
+CHECK_FIRST := $(filter $(CHECK_ALL),$(HARNESS_FIRST_RESULTS))
+CHECK_LONG := $(call unique,$(filter $(CHECK_ALL),$(COVERAGE_FIRST_RESULTS) $(HARNESS_RESULTS)))
+CHECK_LONG := $(filter-out $(CHECK_FIRST),$(CHECK_LONG))
+CHECK_REST := $(call unique,$(filter-out $(CHECK_FIRST) $(CHECK_LONG) $(CHECK_BUILDS),$(filter $(CHECK_ALL), \
+	$(FORMAL_RESULTS) $(MUTANT_RESULT)) $(CHECK_ALL)))
+CHECK_BUILD_STEPS := $(CHECK_BUILDS:%=check-build/%)
+CHECK_FIRST_LANES := $(CHECK_FIRST:$(TEST_DIR)/top/%.result=check-first/%)
 
-.PHONY: $(CHECK_GOALS) check-jobs check-lane-long check-lane-rest
+.PHONY: $(CHECK_GOALS) check-jobs check-lanes check-lanes-after-builds check-lane-long check-lane-rest \
+	$(CHECK_BUILD_STEPS) $(CHECK_FIRST_LANES)
 
 check-jobs:
 	@$(foreach goal,$(CHECK_ASKED),$(CHECK_CLEAR_$(goal));)
 	@echo "running $(words $(CHECK_ALL)) jobs of $(CHECK_ASKED) in $(JOBS) slots"
-	@$(if $(CHECK_BUILDS),$(MAKE) --no-print-directory -j$(JOBS) CHECK_ASKED="$(CHECK_ASKED)" $(CHECK_BUILDS) || true)
-	@$(MAKE) --no-print-directory -j$(JOBS) CHECK_ASKED="$(CHECK_ASKED)" check-lane-long check-lane-rest || true
+	@$(MAKE) --no-print-directory -j$(JOBS) CHECK_ASKED="$(CHECK_ASKED)" check-lanes || true
+
+# A build runs in a sub-make of its own, so that a failed one stops only its
+# own tests. The build of a first test is the last word of its name.
+check-lanes: $(CHECK_FIRST_LANES) check-lanes-after-builds
+
+$(CHECK_BUILD_STEPS): check-build/%:
+	+@$(MAKE) --no-print-directory $* || true
+
+define CHECK_FIRST_RULE
+check-first/$(1): check-build/$(call HARNESS_INSTRUMENTED,$(lastword $(subst _, ,$(1))))
+	+@$$(MAKE) --no-print-directory $(TEST_DIR)/top/$(1).result || true
+endef
+$(foreach test,$(CHECK_FIRST:$(TEST_DIR)/top/%.result=%),$(eval $(call CHECK_FIRST_RULE,$(test))))
+
+check-lanes-after-builds: $(CHECK_BUILD_STEPS)
+	+@$(MAKE) --no-print-directory CHECK_ASKED="$(CHECK_ASKED)" check-lane-long check-lane-rest || true
 
 check-lane-long:
 	+@$(if $(CHECK_LONG),$(MAKE) --no-print-directory $(CHECK_LONG) || true,:)

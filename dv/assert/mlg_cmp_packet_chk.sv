@@ -101,7 +101,7 @@ module mlg_cmp_packet_chk (
   // Code words by ring address: written by the packer and not yet read by
   // the packetizer, or given back by a drop
   localparam int RING_WORDS = 512;
-  logic live[0:RING_WORDS-1];
+  logic [RING_WORDS-1:0] live;
 
   // Addresses from the tile start to the write pointer, the word that comes
   // with the drop end included
@@ -117,7 +117,7 @@ module mlg_cmp_packet_chk (
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int a = 0; a < RING_WORDS; a++) live[a] <= 1'b0;
+      live <= '0;
     end else begin
       if (pkt_issue_code) live[pkt_rd_ptr[8:0]] <= 1'b0;
       if (pck_word_valid) live[pkt_wr_addr] <= 1'b1;
