@@ -98,4 +98,4 @@ Weaknesses found by review and tests
    * - CI run time
      - ``bash .ci/run`` runs ``make check-tools`` and then ``make lint elab formal mutants coverage test``, whose goals share one schedule on all cores, with every harness test run once on the instrumented build for both ``make test`` and ``make coverage``. A clean run of it in a fresh clone of this state, with the detector and the compressor, took 1,283 s (21 minutes) on eight cores while a layout and a synthesis run shared the machine for part of the time. The longest chain is the instrumented default harness build followed by ``scrub_pass_time_default``. A run on two cores was not measured.
    * - Long top-level test
-     - ``sequence_wrap_small`` runs 4.2 million cycles to reach the wrap of the 14-bit sequence count, 461 CPU seconds on the instrumented small build, which leaves little margin under the 900 s limit of a harness run on a loaded machine.
+     - ``sequence_wrap_small`` runs 4,207,988 cycles to reach the wrap of the 14-bit sequence count, which is close to the least that the specification allows, because it already sends the smallest frame at one pixel per cycle with no idle time between frames and a token bucket that drops nothing, and the small build has one channel. It takes 359 CPU seconds on the instrumented small build, against 524 s on the same machine before the checker of the encoder's pooled maps kept its word flags in packed vectors, so it stays well under the 900 s limit of a harness run only on a machine that is not overloaded.

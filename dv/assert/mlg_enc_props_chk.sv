@@ -45,31 +45,36 @@ module mlg_enc_maps_order_chk #(
   default disable iff (!rst_n || !cfg_enable);
 
   // Rows
-  int unsigned                      next_row;
-  logic                             cur_open;
-  int unsigned                      cur_row;
-  logic                             cur_words;
-  logic                             close_open;
-  logic                             close_finished;
-  int unsigned                      close_row;
-  int unsigned                      close_age;
+  int unsigned             next_row;
+  logic                    cur_open;
+  int unsigned             cur_row;
+  logic                    cur_words;
+  logic                    close_open;
+  logic                    close_finished;
+  int unsigned             close_row;
+  int unsigned             close_age;
 
   // Finished row with tiles still to start, and the tile in conv2
-  logic                             slot_pending;
-  int unsigned                      slot_row;
-  int unsigned                      slot_width;
-  int unsigned                      slot_next;
-  int unsigned                      slot_age;
-  logic                             work_busy;
-  int unsigned                      work_row;
-  int unsigned                      work_col;
-  logic        [         WORDS-1:0] work_read;
-  logic                             overrun_q;
+  logic                    slot_pending;
+  int unsigned             slot_row;
+  int unsigned             slot_width;
+  int unsigned             slot_next;
+  int unsigned             slot_age;
+  logic                    work_busy;
+  int unsigned             work_row;
+  int unsigned             work_col;
+  logic        [WORDS-1:0] work_read;
+  logic                    overrun_q;
 
-  // Map words by half, tile and word
-  logic                             word_valid     [2][TILES][WORDS];
-  logic                             word_pending   [2][TILES][WORDS];
-  int unsigned                      word_row       [2][TILES][WORDS];
+  // Map words by half, tile and word. The flags are packed vectors indexed
+  // like the map address, because Verilator gives every element write of an
+  // unpacked array a flag of its own that it tests in every cycle, which
+  // took most of the harness run time.
+  localparam int MAP_WORDS = 2 * TILES * WORDS;
+  localparam int ROW_WORDS = TILES * WORDS;
+  logic        [     MAP_WORDS-1:0] word_valid;
+  logic        [     MAP_WORDS-1:0] word_pending;
+  int unsigned                      word_row     [2][TILES][WORDS];
 
   // Events of this cycle
   logic                             row_done;
@@ -96,9 +101,9 @@ module mlg_enc_maps_order_chk #(
   assign ram_half   = map_ram_addr[TILE_COORD_W+MAP_WORD_SEL_W];
   assign ram_tile   = map_ram_addr[MAP_WORD_SEL_W+:TILE_COORD_W];
   assign ram_word   = map_ram_addr[MAP_WORD_SEL_W-1:0];
-  assign wr_pending = word_pending[ram_half][ram_tile][ram_word];
-  assign rd_pending = word_pending[ram_half][ram_tile][ram_word];
-  assign rd_valid   = word_valid[ram_half][ram_tile][ram_word];
+  assign wr_pending = word_pending[map_ram_addr];
+  assign rd_pending = word_pending[map_ram_addr];
+  assign rd_valid   = word_valid[map_ram_addr];
   assign rd_row     = word_row[ram_half][ram_tile][ram_word];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -109,40 +114,28 @@ module mlg_enc_maps_order_chk #(
       slot_pending <= 1'b0;
       work_busy    <= 1'b0;
       overrun_q    <= 1'b0;
-      for (int h = 0; h < 2; h++) begin
-        for (int t = 0; t < TILES; t++) begin
-          for (int w = 0; w < WORDS; w++) begin
-            word_valid[h][t][w]   <= 1'b0;
-            word_pending[h][t][w] <= 1'b0;
-          end
-        end
-      end
+      word_valid   <= '0;
+      word_pending <= '0;
     end else if (!cfg_enable) begin
       cur_open     <= 1'b0;
       close_open   <= 1'b0;
       slot_pending <= 1'b0;
       work_busy    <= 1'b0;
       overrun_q    <= 1'b0;
-      for (int h = 0; h < 2; h++) begin
-        for (int t = 0; t < TILES; t++) begin
-          for (int w = 0; w < WORDS; w++) begin
-            word_valid[h][t][w]   <= 1'b0;
-            word_pending[h][t][w] <= 1'b0;
-          end
-        end
-      end
+      word_valid   <= '0;
+      word_pending <= '0;
     end else begin
       overrun_q <= row_done && slot_pending;
 
       // Map writes and reads
       if (map_write) begin
-        word_valid[ram_half][ram_tile][ram_word]   <= 1'b1;
-        word_row[ram_half][ram_tile][ram_word]     <= close_open ? close_row : cur_row;
-        word_pending[ram_half][ram_tile][ram_word] <= close_open && close_finished;
+        word_valid[map_ram_addr]               <= 1'b1;
+        word_row[ram_half][ram_tile][ram_word] <= close_open ? close_row : cur_row;
+        word_pending[map_ram_addr]             <= close_open && close_finished;
       end
       if (map_read) begin
-        word_pending[ram_half][ram_tile][ram_word] <= 1'b0;
-        work_read[ram_word] <= 1'b1;
+        word_pending[map_ram_addr] <= 1'b0;
+        work_read[ram_word]        <= 1'b1;
       end
 
       // A finished row's words become pending
@@ -150,13 +143,13 @@ module mlg_enc_maps_order_chk #(
         for (int h = 0; h < 2; h++) begin
           for (int t = 0; t < TILES; t++) begin
             for (int w = 0; w < WORDS; w++) begin
-              if (word_valid[h][t][w] && word_row[h][t][w] == cur_row)
-                word_pending[h][t][w] <= 1'b1;
+              if (word_valid[(h*TILES+t)*WORDS+w] && word_row[h][t][w] == cur_row)
+                word_pending[(h*TILES+t)*WORDS+w] <= 1'b1;
             end
           end
         end
         if (map_write && !close_open) begin
-          word_pending[ram_half][ram_tile][ram_word] <= 1'b1;
+          word_pending[map_ram_addr] <= 1'b1;
         end
       end
 
@@ -206,67 +199,72 @@ module mlg_enc_maps_order_chk #(
   // Front-end contract that the order proof assumes: a map word is written
   // once per row, only after the pixel that completes it, and within
   // FRONT_DELAY cycles of that pixel
-  int unsigned now;
-  int unsigned cur_due    [TILES][WORDS];
-  logic        cur_done   [TILES][WORDS];
-  logic        cur_written[TILES][WORDS];
-  int unsigned close_due  [TILES][WORDS];
-  logic        close_done [TILES][WORDS];
-  logic        close_wrote[TILES][WORDS];
-  logic        wr_allowed;
-  logic        late;
-  int unsigned comp_tile;
+  //
+  // The due cycles of the open and the closing row are kept in two halves
+  // that swap where the row closes, instead of being copied.
+  int unsigned                 now;
+  int unsigned                 due           [2][TILES][WORDS];
+  logic                        cur_half;
+  logic        [ROW_WORDS-1:0] cur_done;
+  logic        [ROW_WORDS-1:0] cur_written;
+  logic        [ROW_WORDS-1:0] close_done;
+  logic        [ROW_WORDS-1:0] close_wrote;
+  logic        [ROW_WORDS-1:0] cur_waiting;
+  logic        [ROW_WORDS-1:0] close_waiting;
+  logic        [ROW_WORDS-1:0] fe_word;
+  logic                        wr_allowed;
+  logic                        late;
+  int unsigned                 comp_tile;
   assign comp_tile = int'(enc_x) / 16;
-  assign wr_allowed = close_open ?
-      close_done[fe_map_wr_tile][fe_map_wr_word] && !close_wrote[fe_map_wr_tile][fe_map_wr_word] :
-      cur_open && cur_done[fe_map_wr_tile][fe_map_wr_word] && !cur_written[fe_map_wr_tile][fe_map_wr_word];
+  assign fe_word = ROW_WORDS'(1) << {fe_map_wr_tile, fe_map_wr_word};
+  assign wr_allowed = close_open ? |(close_done & ~close_wrote & fe_word) :
+      cur_open && |(cur_done & ~cur_written & fe_word);
+  assign cur_waiting = cur_open ? cur_done & ~cur_written : '0;
+  assign close_waiting = close_open ? close_done & ~close_wrote : '0;
 
   always_comb begin
     late = 1'b0;
-    for (int t = 0; t < TILES; t++) begin
-      for (int w = 0; w < WORDS; w++) begin
-        if (cur_open && cur_done[t][w] && !cur_written[t][w] && now > cur_due[t][w]) late = 1'b1;
-        if (close_open && close_done[t][w] && !close_wrote[t][w] && now > close_due[t][w])
-          late = 1'b1;
+    if (cur_waiting != '0 || close_waiting != '0) begin
+      for (int t = 0; t < TILES; t++) begin
+        for (int w = 0; w < WORDS; w++) begin
+          if (cur_waiting[t*WORDS+w] && now > due[cur_half][t][w]) late = 1'b1;
+          if (close_waiting[t*WORDS+w] && now > due[!cur_half][t][w]) late = 1'b1;
+        end
       end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      now <= 0;
+      now      <= 0;
+      cur_half <= 1'b0;
     end else begin
       now <= now + 1;
-      for (int t = 0; t < TILES; t++) begin
-        for (int w = 0; w < WORDS; w++) begin
-          if (!cfg_enable || row_begin) begin
-            cur_done[t][w]    <= 1'b0;
-            cur_written[t][w] <= 1'b0;
-          end
-          if (!cfg_enable) close_done[t][w] <= 1'b0;
-          if (cfg_enable && row_end && (cur_words || completes)) begin
-            close_done[t][w] <= cur_done[t][w];
-            close_wrote[t][w] <= cur_written[t][w] ||
-                (fe_map_wr_valid && !close_open && int'(fe_map_wr_tile) == t && int'(fe_map_wr_word) == w);
-            close_due[t][w] <= cur_due[t][w];
-          end
-        end
+      if (!cfg_enable || row_begin) begin
+        cur_done    <= '0;
+        cur_written <= '0;
+      end
+      if (!cfg_enable) close_done <= '0;
+      if (cfg_enable && row_end && (cur_words || completes)) begin
+        close_done  <= cur_done;
+        close_wrote <= cur_written | (fe_map_wr_valid && !close_open ? fe_word : '0);
+        cur_half    <= !cur_half;
       end
       if (cfg_enable && completes) begin
         for (int w = 0; w < WORDS; w++) begin
           if ((enc_line == 4'd7 && w == 0) || (enc_line == 4'd11 && w == 1) || (enc_line == 4'd15 && w >= 2)) begin
-            cur_done[comp_tile][w] <= 1'b1;
-            cur_due[comp_tile][w]  <= now + FRONT_DELAY;
+            cur_done[comp_tile*WORDS+w] <= 1'b1;
+            due[cur_half][comp_tile][w] <= now + FRONT_DELAY;
             if (row_end) begin
-              close_done[comp_tile][w] <= 1'b1;
-              close_due[comp_tile][w]  <= now + FRONT_DELAY;
+              close_done[comp_tile*WORDS+w] <= 1'b1;
+              due[!cur_half][comp_tile][w]  <= now + FRONT_DELAY;
             end
           end
         end
       end
       if (cfg_enable && fe_map_wr_valid) begin
-        if (close_open) close_wrote[fe_map_wr_tile][fe_map_wr_word] <= 1'b1;
-        else cur_written[fe_map_wr_tile][fe_map_wr_word] <= 1'b1;
+        if (close_open) close_wrote[{fe_map_wr_tile, fe_map_wr_word}] <= 1'b1;
+        else cur_written[{fe_map_wr_tile, fe_map_wr_word}] <= 1'b1;
       end
     end
   end
