@@ -21,7 +21,9 @@ SRAM_MACROS := RM_IHPSG13_1P_512x64_c2_bm_bist \
 	RM_IHPSG13_1P_1024x64_c2_bm_bist \
 	RM_IHPSG13_1P_1024x8_c2_bm_bist \
 	RM_IHPSG13_2P_512x32_c2_bm_bist \
-	RM_IHPSG13_2P_512x8_c2_bm_bist
+	RM_IHPSG13_2P_512x8_c2_bm_bist \
+	RM_IHPSG13_2P_256x32_c2_bm_bist \
+	RM_IHPSG13_2P_256x8_c2_bm_bist
 
 # Until the top exists, every module in the source list is checked alone.
 LINT_TOP ?= $(if $(wildcard rtl/mlg_top.v),mlg_top)

@@ -122,6 +122,182 @@ module mlg_ram_2p #(
       );
 
       assign ram_rd_data = ram_pad_rd_data[WIDTH-1:0];
+    end else if (DEPTH == 512 && WIDTH > 64 && WIDTH <= 72 && ADDR_W == 9) begin : g_512x72
+      localparam WIDE_W = 32;
+      localparam WIDE_COUNT = 2;
+      localparam NARROW_W = 8;
+      localparam PAD_W = WIDE_COUNT * WIDE_W + NARROW_W;
+      wire [PAD_W-1:0] ram_pad_wr_data = {{(PAD_W - WIDTH) {1'b0}}, ram_wr_data};
+      wire [PAD_W-1:0] ram_pad_rd_data;
+
+      // Two 32-bit slices from bit 0
+      genvar slice;
+      for (slice = 0; slice < WIDE_COUNT; slice = slice + 1) begin : g_wide
+        RM_IHPSG13_2P_512x32_c2_bm_bist u_wide (
+            .A_CLK      (clk),
+            .A_MEN      (ram_wr_en),
+            .A_WEN      (ram_wr_en),
+            .A_REN      (1'b0),
+            .A_ADDR     (ram_wr_addr),
+            .A_DIN      (ram_pad_wr_data[slice*WIDE_W+:WIDE_W]),
+            .A_DLY      (1'b1),
+            .A_DOUT     (),
+            .A_BM       ({WIDE_W{1'b1}}),
+            .A_BIST_CLK (1'b0),
+            .A_BIST_EN  (1'b0),
+            .A_BIST_MEN (1'b0),
+            .A_BIST_WEN (1'b0),
+            .A_BIST_REN (1'b0),
+            .A_BIST_ADDR({ADDR_W{1'b0}}),
+            .A_BIST_DIN ({WIDE_W{1'b0}}),
+            .A_BIST_BM  ({WIDE_W{1'b0}}),
+            .B_CLK      (clk),
+            .B_MEN      (ram_rd_en),
+            .B_WEN      (1'b0),
+            .B_REN      (ram_rd_en),
+            .B_ADDR     (ram_rd_addr),
+            .B_DIN      ({WIDE_W{1'b0}}),
+            .B_DLY      (1'b1),
+            .B_DOUT     (ram_pad_rd_data[slice*WIDE_W+:WIDE_W]),
+            .B_BM       ({WIDE_W{1'b0}}),
+            .B_BIST_CLK (1'b0),
+            .B_BIST_EN  (1'b0),
+            .B_BIST_MEN (1'b0),
+            .B_BIST_WEN (1'b0),
+            .B_BIST_REN (1'b0),
+            .B_BIST_ADDR({ADDR_W{1'b0}}),
+            .B_BIST_DIN ({WIDE_W{1'b0}}),
+            .B_BIST_BM  ({WIDE_W{1'b0}})
+        );
+      end
+
+      // Top 8 bits, unused columns written as zero
+      RM_IHPSG13_2P_512x8_c2_bm_bist u_narrow (
+          .A_CLK      (clk),
+          .A_MEN      (ram_wr_en),
+          .A_WEN      (ram_wr_en),
+          .A_REN      (1'b0),
+          .A_ADDR     (ram_wr_addr),
+          .A_DIN      (ram_pad_wr_data[PAD_W-1-:NARROW_W]),
+          .A_DLY      (1'b1),
+          .A_DOUT     (),
+          .A_BM       ({NARROW_W{1'b1}}),
+          .A_BIST_CLK (1'b0),
+          .A_BIST_EN  (1'b0),
+          .A_BIST_MEN (1'b0),
+          .A_BIST_WEN (1'b0),
+          .A_BIST_REN (1'b0),
+          .A_BIST_ADDR({ADDR_W{1'b0}}),
+          .A_BIST_DIN ({NARROW_W{1'b0}}),
+          .A_BIST_BM  ({NARROW_W{1'b0}}),
+          .B_CLK      (clk),
+          .B_MEN      (ram_rd_en),
+          .B_WEN      (1'b0),
+          .B_REN      (ram_rd_en),
+          .B_ADDR     (ram_rd_addr),
+          .B_DIN      ({NARROW_W{1'b0}}),
+          .B_DLY      (1'b1),
+          .B_DOUT     (ram_pad_rd_data[PAD_W-1-:NARROW_W]),
+          .B_BM       ({NARROW_W{1'b0}}),
+          .B_BIST_CLK (1'b0),
+          .B_BIST_EN  (1'b0),
+          .B_BIST_MEN (1'b0),
+          .B_BIST_WEN (1'b0),
+          .B_BIST_REN (1'b0),
+          .B_BIST_ADDR({ADDR_W{1'b0}}),
+          .B_BIST_DIN ({NARROW_W{1'b0}}),
+          .B_BIST_BM  ({NARROW_W{1'b0}})
+      );
+
+      assign ram_rd_data = ram_pad_rd_data[WIDTH-1:0];
+    end else if (DEPTH == 256 && WIDTH > 64 && WIDTH <= 72 && ADDR_W == 8) begin : g_256x72
+      localparam WIDE_W = 32;
+      localparam WIDE_COUNT = 2;
+      localparam NARROW_W = 8;
+      localparam PAD_W = WIDE_COUNT * WIDE_W + NARROW_W;
+      wire [PAD_W-1:0] ram_pad_wr_data = {{(PAD_W - WIDTH) {1'b0}}, ram_wr_data};
+      wire [PAD_W-1:0] ram_pad_rd_data;
+
+      // Two 32-bit slices from bit 0
+      genvar slice;
+      for (slice = 0; slice < WIDE_COUNT; slice = slice + 1) begin : g_wide
+        RM_IHPSG13_2P_256x32_c2_bm_bist u_wide (
+            .A_CLK      (clk),
+            .A_MEN      (ram_wr_en),
+            .A_WEN      (ram_wr_en),
+            .A_REN      (1'b0),
+            .A_ADDR     (ram_wr_addr),
+            .A_DIN      (ram_pad_wr_data[slice*WIDE_W+:WIDE_W]),
+            .A_DLY      (1'b1),
+            .A_DOUT     (),
+            .A_BM       ({WIDE_W{1'b1}}),
+            .A_BIST_CLK (1'b0),
+            .A_BIST_EN  (1'b0),
+            .A_BIST_MEN (1'b0),
+            .A_BIST_WEN (1'b0),
+            .A_BIST_REN (1'b0),
+            .A_BIST_ADDR({ADDR_W{1'b0}}),
+            .A_BIST_DIN ({WIDE_W{1'b0}}),
+            .A_BIST_BM  ({WIDE_W{1'b0}}),
+            .B_CLK      (clk),
+            .B_MEN      (ram_rd_en),
+            .B_WEN      (1'b0),
+            .B_REN      (ram_rd_en),
+            .B_ADDR     (ram_rd_addr),
+            .B_DIN      ({WIDE_W{1'b0}}),
+            .B_DLY      (1'b1),
+            .B_DOUT     (ram_pad_rd_data[slice*WIDE_W+:WIDE_W]),
+            .B_BM       ({WIDE_W{1'b0}}),
+            .B_BIST_CLK (1'b0),
+            .B_BIST_EN  (1'b0),
+            .B_BIST_MEN (1'b0),
+            .B_BIST_WEN (1'b0),
+            .B_BIST_REN (1'b0),
+            .B_BIST_ADDR({ADDR_W{1'b0}}),
+            .B_BIST_DIN ({WIDE_W{1'b0}}),
+            .B_BIST_BM  ({WIDE_W{1'b0}})
+        );
+      end
+
+      // Top 8 bits, unused columns written as zero
+      RM_IHPSG13_2P_256x8_c2_bm_bist u_narrow (
+          .A_CLK      (clk),
+          .A_MEN      (ram_wr_en),
+          .A_WEN      (ram_wr_en),
+          .A_REN      (1'b0),
+          .A_ADDR     (ram_wr_addr),
+          .A_DIN      (ram_pad_wr_data[PAD_W-1-:NARROW_W]),
+          .A_DLY      (1'b1),
+          .A_DOUT     (),
+          .A_BM       ({NARROW_W{1'b1}}),
+          .A_BIST_CLK (1'b0),
+          .A_BIST_EN  (1'b0),
+          .A_BIST_MEN (1'b0),
+          .A_BIST_WEN (1'b0),
+          .A_BIST_REN (1'b0),
+          .A_BIST_ADDR({ADDR_W{1'b0}}),
+          .A_BIST_DIN ({NARROW_W{1'b0}}),
+          .A_BIST_BM  ({NARROW_W{1'b0}}),
+          .B_CLK      (clk),
+          .B_MEN      (ram_rd_en),
+          .B_WEN      (1'b0),
+          .B_REN      (ram_rd_en),
+          .B_ADDR     (ram_rd_addr),
+          .B_DIN      ({NARROW_W{1'b0}}),
+          .B_DLY      (1'b1),
+          .B_DOUT     (ram_pad_rd_data[PAD_W-1-:NARROW_W]),
+          .B_BM       ({NARROW_W{1'b0}}),
+          .B_BIST_CLK (1'b0),
+          .B_BIST_EN  (1'b0),
+          .B_BIST_MEN (1'b0),
+          .B_BIST_WEN (1'b0),
+          .B_BIST_REN (1'b0),
+          .B_BIST_ADDR({ADDR_W{1'b0}}),
+          .B_BIST_DIN ({NARROW_W{1'b0}}),
+          .B_BIST_BM  ({NARROW_W{1'b0}})
+      );
+
+      assign ram_rd_data = ram_pad_rd_data[WIDTH-1:0];
     end else begin : g_no_macro
       mlg_ram_2p_size_has_no_macro u_no_macro ();
     end
