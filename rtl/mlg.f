@@ -38,6 +38,7 @@ rtl/mlg_host_axi.v
 rtl/mlg_host.v
 rtl/mlg_core.v
 rtl/mlg_wbr_cell.v
+rtl/mlg_wrapper_chain.v
 rtl/mlg_wrapper_wir.v
 rtl/mlg_wrapper_safe.v
 rtl/mlg_wrapper.v

@@ -22,6 +22,7 @@ rtl/mlg_popcount.v
 rtl/mlg_cmp_host.v
 rtl/mlg_cmp_core.v
 rtl/mlg_wbr_cell.v
+rtl/mlg_wrapper_chain.v
 rtl/mlg_wrapper_wir.v
 rtl/mlg_wrapper_safe.v
 rtl/mlg_cmp_wrapper.v

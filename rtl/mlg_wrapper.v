@@ -278,7 +278,7 @@ module mlg_wrapper #(
   wire wrp_in_test;
   wire wrp_out_test;
   wire wrp_safe_sel;
-  wire [WBR_W:0] wrp_scan;
+  wire wrp_scan_out;
 
   mlg_wrapper_wir u_wir (
       .wrck              (wrck),
@@ -288,7 +288,7 @@ module mlg_wrapper #(
       .capturewr         (capturewr),
       .shiftwr           (shiftwr),
       .updatewr          (updatewr),
-      .wbr_scan_out      (wrp_scan[WBR_W]),
+      .wbr_scan_out      (wrp_scan_out),
       .wso               (wso),
       .wrp_wbr_shift_en  (wrp_wbr_shift_en),
       .wrp_wbr_capture_en(wrp_wbr_capture_en),
@@ -383,28 +383,24 @@ module mlg_wrapper #(
 
   // Boundary register
   wire [WBR_W-1:0] wrp_func_in = {wrp_core_out, wrp_pin_in};
-  wire [WBR_W-1:0] wrp_test_en = {{WBR_OUT_W{wrp_out_test}}, {WBR_IN_W{wrp_in_test}}};
   wire [WBR_W-1:0] wrp_func_out;
 
-  assign wrp_scan[0] = wsi;
-
-  genvar bit_index;
-  generate
-    for (bit_index = 0; bit_index < WBR_W; bit_index = bit_index + 1) begin : gen_cell
-      mlg_wbr_cell u_cell (
-          .wrck           (wrck),
-          .wrstn          (wrstn),
-          .cell_scan_in   (wrp_scan[bit_index]),
-          .cell_shift_en  (wrp_wbr_shift_en),
-          .cell_capture_en(wrp_wbr_capture_en),
-          .cell_update_en (wrp_wbr_update_en),
-          .cell_test_en   (wrp_test_en[bit_index]),
-          .cell_func_in   (wrp_func_in[bit_index]),
-          .cell_scan_out  (wrp_scan[bit_index+1]),
-          .cell_func_out  (wrp_func_out[bit_index])
-      );
-    end
-  endgenerate
+  mlg_wrapper_chain #(
+      .IN_W (WBR_IN_W),
+      .OUT_W(WBR_OUT_W)
+  ) u_chain (
+      .wrck          (wrck),
+      .wrstn         (wrstn),
+      .wbr_scan_in   (wsi),
+      .wbr_shift_en  (wrp_wbr_shift_en),
+      .wbr_capture_en(wrp_wbr_capture_en),
+      .wbr_update_en (wrp_wbr_update_en),
+      .wbr_in_test   (wrp_in_test),
+      .wbr_out_test  (wrp_out_test),
+      .wbr_func_in   (wrp_func_in),
+      .wbr_func_out  (wrp_func_out),
+      .wbr_scan_out  (wrp_scan_out)
+  );
 
   // Core inputs
   wire [NC-1:0] wrp_pix_tvalid_cell;

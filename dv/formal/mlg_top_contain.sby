@@ -37,7 +37,7 @@ prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-read_slang mlg_top_contain_fv.sv mlg_top_contain_chk.sv mlg_ram_1p.v mlg_sync.v mlg_reset_sync.v mlg_tmr_copy.v mlg_tmr_reg.v mlg_prng_step.v mlg_ingest.v mlg_hasher.v mlg_enc_conv1.v mlg_enc_front.v mlg_enc_maps.v mlg_enc_weights.v mlg_enc_conv2.v mlg_encoder.v mlg_learn_aging.v mlg_learn.v mlg_top16.v mlg_scorer.v mlg_token_bucket.v mlg_packet_buffer.v mlg_telemetry.v mlg_clear_engine.v mlg_scrubber.v mlg_secded_enc.v mlg_secded_dec.v mlg_bank.v mlg_arbiter.v mlg_memory.v mlg_popcount.v mlg_sat_counters.v mlg_watchdog.v mlg_host_regs.v mlg_host_chregs.v mlg_host_encregs.v mlg_host_axi_bank.v mlg_host_axi.v mlg_host.v mlg_core.v mlg_wbr_cell.v mlg_wrapper_wir.v mlg_wrapper_safe.v mlg_wrapper.v mlg_top.v --top mlg_top_contain_fv -G NUM_CHANNELS=2 -G BANK_DEPTH=1024 --blackboxed-module mlg_ingest --blackboxed-module mlg_encoder --blackboxed-module mlg_enc_front --blackboxed-module mlg_enc_maps --blackboxed-module mlg_enc_conv2 --blackboxed-module mlg_enc_weights --blackboxed-module mlg_scorer --blackboxed-module mlg_telemetry --blackboxed-module mlg_host_axi --blackboxed-module mlg_sat_counters --blackboxed-module mlg_watchdog --blackboxed-module mlg_ram_1p --blackboxed-module mlg_secded_enc --blackboxed-module mlg_secded_dec
+read_slang mlg_top_contain_fv.sv mlg_top_contain_chk.sv mlg_ram_1p.v mlg_sync.v mlg_reset_sync.v mlg_tmr_copy.v mlg_tmr_reg.v mlg_prng_step.v mlg_ingest.v mlg_hasher.v mlg_enc_conv1.v mlg_enc_front.v mlg_enc_maps.v mlg_enc_weights.v mlg_enc_conv2.v mlg_encoder.v mlg_learn_aging.v mlg_learn.v mlg_top16.v mlg_scorer.v mlg_token_bucket.v mlg_packet_buffer.v mlg_telemetry.v mlg_clear_engine.v mlg_scrubber.v mlg_secded_enc.v mlg_secded_dec.v mlg_bank.v mlg_arbiter.v mlg_memory.v mlg_popcount.v mlg_sat_counters.v mlg_watchdog.v mlg_host_regs.v mlg_host_chregs.v mlg_host_encregs.v mlg_host_axi_bank.v mlg_host_axi.v mlg_host.v mlg_core.v mlg_wbr_cell.v mlg_wrapper_chain.v mlg_wrapper_wir.v mlg_wrapper_safe.v mlg_wrapper.v mlg_top.v --top mlg_top_contain_fv -G NUM_CHANNELS=2 -G BANK_DEPTH=1024 --blackboxed-module mlg_ingest --blackboxed-module mlg_encoder --blackboxed-module mlg_enc_front --blackboxed-module mlg_enc_maps --blackboxed-module mlg_enc_conv2 --blackboxed-module mlg_enc_weights --blackboxed-module mlg_scorer --blackboxed-module mlg_telemetry --blackboxed-module mlg_host_axi --blackboxed-module mlg_sat_counters --blackboxed-module mlg_watchdog --blackboxed-module mlg_ram_1p --blackboxed-module mlg_secded_enc --blackboxed-module mlg_secded_dec
 prep -top mlg_top_contain_fv
 cutpoint -blackbox
 cutpoint w:*hsh_acc_r %ci1:+[Q] w:* %d
@@ -90,6 +90,7 @@ mlg_top_contain_chk.sv
 ../../rtl/mlg_host.v
 ../../rtl/mlg_core.v
 ../../rtl/mlg_wbr_cell.v
+../../rtl/mlg_wrapper_chain.v
 ../../rtl/mlg_wrapper_wir.v
 ../../rtl/mlg_wrapper_safe.v
 ../../rtl/mlg_wrapper.v
