@@ -48,7 +48,7 @@ COVERAGE_TIMEOUT ?= 900
 HARNESSES += mlg
 mlg_TOP := mlg_top
 mlg_FILELIST := rtl/mlg.f
-mlg_ASSERTS := $(filter-out dv/assert/mlg_cmp_%.sv dv/assert/mlg_ram_2p_chk.sv,$(sort $(wildcard dv/assert/*.sv)))
+mlg_ASSERTS := $(filter-out dv/assert/mlg_cmp_%.sv dv/assert/mlg_rtr_%.sv dv/assert/mlg_ram_2p_chk.sv,$(sort $(wildcard dv/assert/*.sv)))
 # Makes the SRAM models and TMR copies reachable from the fault injection
 mlg_VFLAGS := --vpi dv/verilator_public.vlt
 mlg_BUILDS := default small

@@ -28,3 +28,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/mlg_cmp_host.v" -match "*apb_pstrb*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mlg_cmp_host.v" -match "*apb_pprot*"
 // No compressor register is wider than 24 bits.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mlg_cmp_host.v" -match "*apb_pwdata*"
+// The router's APB strobes and protection are ignored, as specified.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mlg_rtr_host.v" -match "*apb_pstrb*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mlg_rtr_host.v" -match "*apb_pprot*"
