@@ -28,3 +28,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/mlg_cmp_host.v" -match "*apb_pstrb*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mlg_cmp_host.v" -match "*apb_pprot*"
 // No compressor register is wider than 24 bits.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mlg_cmp_host.v" -match "*apb_pwdata*"
+// Destination bits above the build's outputs are ignored at the route lookup.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mlg_rtr_ingest.v" -match "*cfg_default_route*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mlg_rtr_ingest.v" -match "*cfg_route_dest*"
