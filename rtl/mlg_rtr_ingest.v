@@ -1,8 +1,11 @@
-// Packet input of the router. A beat is registered as it is accepted, framed
-// and checked one cycle later, and its ring word, queue entry or drop goes to
-// the queue one cycle after that, when the route of the packet's first word
-// is known. Admission takes an entry and MAX_WORDS of ring at the first beat
-// after a tlast, so rin_tready only falls between packets.
+// Packet input of the router. A word is registered as it is accepted and
+// framed and checked in the next cycle, and its ring word, queue entry or
+// drop goes to the queue one cycle after that. The route table is compared
+// with word 0's APID while word 0 is framed and the winner is picked in the
+// next cycle, so the route verdict joins the checks of word 1 one stage late
+// and can still turn word 1's outcome into a route drop. A packet holds a
+// queue entry and MAX_WORDS of ring from its start flag, which keeps
+// rin_tready high inside it.
 module mlg_rtr_ingest #(
     parameter RTR_OUTPUTS = 2,
     parameter RTR_RING_ADDR_W = 9,
@@ -26,7 +29,8 @@ module mlg_rtr_ingest #(
     que_room,
     que_wr_addr,
     ing_reserve,
-    ing_unreserve,
+    ing_unreserve_drop,
+    ing_unreserve_end,
     ing_push,
     ing_push_length,
     ing_push_dest,
@@ -71,7 +75,8 @@ module mlg_rtr_ingest #(
   input wire que_room;
   input wire [AW-1:0] que_wr_addr;
   output wire ing_reserve;
-  output wire ing_unreserve;
+  output wire ing_unreserve_drop;
+  output wire ing_unreserve_end;
   output wire ing_push;
   output wire [LEN_W-1:0] ing_push_length;
   output wire [OUT-1:0] ing_push_dest;
@@ -88,78 +93,93 @@ module mlg_rtr_ingest #(
   output wire [RTR_DROP_KINDS-1:0] ing_drop;
   output wire [FIX_W-1:0] ing_tmr_fixes;
 
-  // Framing states
+  // Input states; disabled is the waiting state with the enable clear
   localparam STATE_W = 2;
-  localparam [STATE_W-1:0] ST_IDLE = 2'd0;
-  localparam [STATE_W-1:0] ST_PACKET = 2'd1;
-  localparam [STATE_W-1:0] ST_SKIP_LAST = 2'd2;
-  localparam [STATE_W-1:0] ST_SKIP_START = 2'd3;
+  localparam [STATE_W-1:0] ST_WAIT = 2'd0;
+  localparam [STATE_W-1:0] ST_IDLE = 2'd1;
+  localparam [STATE_W-1:0] ST_PACKET = 2'd2;
+  localparam [STATE_W-1:0] ST_DISCARD = 2'd3;
 
   // Route verdicts
   localparam VERDICT_W = 2;
   localparam [VERDICT_W-1:0] VERDICT_ROUTED = 2'd0;
-  localparam [VERDICT_W-1:0] VERDICT_IDLE = 2'd1;
-  localparam [VERDICT_W-1:0] VERDICT_UNPERMITTED = 2'd2;
-  localparam [VERDICT_W-1:0] VERDICT_UNROUTED = 2'd3;
+  localparam [VERDICT_W-1:0] VERDICT_UNPERMITTED = 2'd1;
+  localparam [VERDICT_W-1:0] VERDICT_UNROUTED = 2'd2;
 
   localparam FRAME_W = STATE_W + 2 * LEN_W;
   localparam ROUTE_W = VERDICT_W + OUT;
   localparam FIXES = 3;
-  localparam FIX_OPEN = 0;
+  localparam FIX_HOLD = 0;
   localparam FIX_FRAME = 1;
   localparam FIX_ROUTE = 2;
+  localparam FIX_COUNT_W = 2;
   localparam [LEN_W-1:0] ONE_WORD = 1;
   localparam [LEN_W-1:0] TWO_WORDS = 2;
 
   wire [FIXES-1:0] ing_fix;
 
-  // Admission
+  // Framing state, voted, and its next value
+  wire [FRAME_W-1:0] ing_frame_q;
+  wire [STATE_W-1:0] ing_state_q = ing_frame_q[FRAME_W-1-:STATE_W];
+  wire [LEN_W-1:0] ing_word_q = ing_frame_q[2*LEN_W-1-:LEN_W];
+  wire [LEN_W-1:0] ing_length_q = ing_frame_q[LEN_W-1:0];
+  reg [STATE_W-1:0] ing_state_d;
+  reg [LEN_W-1:0] ing_word_d;
+  reg [LEN_W-1:0] ing_length_d;
 
-  wire ing_open_q;
-  reg ing_open_d;
+  // Admission
+  wire ing_hold_q;
+  reg ing_hold_d;
 
   // Ready follows the core reset itself, so nothing is taken in reset.
-  assign rin_tready = rst_n & (~cfg_enable | ing_open_q | que_room);
+  assign rin_tready = rst_n & (~cfg_enable | ing_hold_q | que_room);
 
   wire ing_accept = rin_tvalid & rin_tready;
   wire ing_live = ing_accept & cfg_enable;
-  wire ing_reserve_now = ing_live & ~ing_open_q & ~rin_tlast;
-  wire ing_close_now = ing_live & ing_open_q & rin_tlast;
-  wire ing_abort_now = ~cfg_enable & ing_open_q;
+  wire ing_live_last = ing_live & rin_tlast;
+  wire ing_live_start = ing_live & rin_tuser & ~rin_tlast;
 
-  // A beat with tlast that opens nothing holds no reservation, because it is
-  // dropped at once. The next first beat can then follow with the same room.
+  // A packet holds its reservation from the start flag. A start flag inside
+  // takes it over, also in the cycle or two in which a drop without tlast is
+  // still on its way through the checks. A start flag with tlast is dropped
+  // at word 0 and needs none.
   always @(*) begin
-    ing_open_d = ing_open_q;
     if (!cfg_enable) begin
-      ing_open_d = 1'b0;
-    end else if (ing_live) begin
-      ing_open_d = ~rin_tlast;
+      ing_hold_d = 1'b0;
+    end else if (ing_live_last) begin
+      ing_hold_d = 1'b0;
+    end else if (ing_live_start) begin
+      ing_hold_d = 1'b1;
+    end else begin
+      ing_hold_d = ing_hold_q & (ing_state_d == ST_PACKET);
     end
   end
 
   mlg_tmr_reg #(
       .WIDTH      (1),
       .RESET_VALUE(1'b0)
-  ) u_open (
+  ) u_hold (
       .clk        (clk),
       .rst_n      (rst_n),
       .tmr_wr_en  (1'b1),
-      .tmr_wr_data(ing_open_d),
-      .tmr_q      (ing_open_q),
-      .tmr_fix    (ing_fix[FIX_OPEN])
+      .tmr_wr_data(ing_hold_d),
+      .tmr_q      (ing_hold_q),
+      .tmr_fix    (ing_fix[FIX_HOLD])
   );
 
-  assign ing_reserve = ing_reserve_now;
+  // A reservation that ends at a tlast goes back with the packet's end, so
+  // a good packet's entry is pushed in the same cycle. One that a drop left
+  // behind goes back at once.
+  assign ing_reserve = ~ing_hold_q & ing_hold_d;
+  assign ing_unreserve_drop = ing_hold_q & ~ing_hold_d & ~ing_live_last;
 
-  // Beat register
-
-  reg                  ing_valid_s1;
+  // Word register
+  reg ing_valid_s1;
   reg [RTR_WORD_W-1:0] ing_data_s1;
-  reg                  ing_user_s1;
-  reg                  ing_last_s1;
-  reg                  ing_unreserve_s1;
-  reg                  ing_enable_s1;
+  reg ing_user_s1;
+  reg ing_last_s1;
+  reg ing_unreserve_s1;
+  reg ing_enable_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -171,8 +191,8 @@ module mlg_rtr_ingest #(
     end else begin
       ing_valid_s1     <= ing_live;
       ing_user_s1      <= ing_live & rin_tuser;
-      ing_last_s1      <= ing_live & rin_tlast;
-      ing_unreserve_s1 <= ing_close_now | ing_abort_now;
+      ing_last_s1      <= ing_live_last;
+      ing_unreserve_s1 <= ing_hold_q & ing_live_last;
       ing_enable_s1    <= cfg_enable;
     end
   end
@@ -183,19 +203,10 @@ module mlg_rtr_ingest #(
     end
   end
 
-  // Framing and header checks
-
-  wire [FRAME_W-1:0] ing_frame_q;
-  wire [STATE_W-1:0] ing_state_q = ing_frame_q[FRAME_W-1-:STATE_W];
-  wire [LEN_W-1:0] ing_word_q = ing_frame_q[2*LEN_W-1-:LEN_W];
-  wire [LEN_W-1:0] ing_length_q = ing_frame_q[LEN_W-1:0];
-  reg [STATE_W-1:0] ing_state_d;
-  reg [LEN_W-1:0] ing_word_d;
-  reg [LEN_W-1:0] ing_length_d;
-
-  // Header fields of the registered beat
+  // Header fields of the registered word
   wire ing_version_bad = |ing_data_s1[RTR_VERSION_MSB:RTR_VERSION_LSB];
   wire [RTR_APID_W-1:0] ing_apid_s1 = ing_data_s1[RTR_APID_MSB:RTR_APID_LSB];
+  wire ing_idle_apid = (ing_apid_s1 == RTR_APID_IDLE);
   wire [RTR_DATA_LENGTH_W-1:0] ing_data_length =
       ing_data_s1[RTR_DATA_LENGTH_MSB:RTR_DATA_LENGTH_LSB];
 
@@ -207,61 +218,76 @@ module mlg_rtr_ingest #(
       (|ing_length_quarter[RTR_DATA_LENGTH_W-3:LEN_W]) |
       (ing_header_length > {1'b0, cfg_max_words});
 
-  wire ing_in_packet = (ing_state_q == ST_PACKET);
+  // Route verdict of the open packet, known one cycle after its word 1
+  wire [ROUTE_W-1:0] ing_route_q;
+  wire [VERDICT_W-1:0] ing_verdict_q = ing_route_q[ROUTE_W-1-:VERDICT_W];
+  wire [OUT-1:0] ing_route_dest_q = ing_route_q[OUT-1:0];
+  reg ing_route_check_s2;
+  wire ing_route_bad = ing_route_check_s2 & (ing_verdict_q != VERDICT_ROUTED);
+
+  // A packet that fails its route at word 1 is already discarding
+  wire [STATE_W-1:0] ing_state_now = (ing_route_bad && ing_state_q == ST_PACKET) ? ST_DISCARD :
+      ing_state_q;
+  wire ing_in_packet = (ing_state_now == ST_PACKET);
   wire ing_length_word = (ing_word_q == ONE_WORD);
   wire [LEN_W-1:0] ing_expected = ing_length_word ? ing_header_length[LEN_W-1:0] : ing_length_q;
   wire ing_at_last = (ing_word_q + ONE_WORD) == ing_expected;
 
-  // Beat outcome
+  // Word outcome, first rule wins
   reg [RTR_DROP_KINDS-1:0] ing_framing_drop;
   reg ing_store;
   reg ing_good_end;
+  reg ing_route_check;
 
   always @(*) begin
-    ing_state_d      = ing_state_q;
+    ing_state_d      = ing_state_now;
     ing_word_d       = ing_word_q;
     ing_length_d     = ing_length_q;
+    ing_framing_drop = {RTR_DROP_KINDS{1'b0}};
     ing_store        = 1'b0;
     ing_good_end     = 1'b0;
-    ing_framing_drop = {RTR_DROP_KINDS{1'b0}};
+    ing_route_check  = 1'b0;
     if (!ing_enable_s1) begin
-      ing_state_d                         = ST_IDLE;
+      ing_state_d                         = ST_WAIT;
       ing_framing_drop[RTR_DROP_DISABLED] = ing_in_packet;
     end else if (ing_valid_s1 && ing_user_s1) begin
-      // Start flag: the open packet is cut, then word 0 is checked
       ing_framing_drop[RTR_DROP_CUT] = ing_in_packet;
       ing_word_d = ONE_WORD;
       if (ing_version_bad) begin
         ing_framing_drop[RTR_DROP_VERSION] = 1'b1;
-        ing_state_d                        = ing_last_s1 ? ST_IDLE : ST_SKIP_LAST;
+        ing_state_d = ing_last_s1 ? ST_IDLE : ST_DISCARD;
+      end else if (ing_idle_apid) begin
+        ing_framing_drop[RTR_DROP_IDLE] = 1'b1;
+        ing_state_d = ing_last_s1 ? ST_IDLE : ST_DISCARD;
       end else if (ing_last_s1) begin
         ing_framing_drop[RTR_DROP_EARLY_LAST] = 1'b1;
-        ing_state_d    = ST_IDLE;
+        ing_state_d = ST_IDLE;
       end else begin
         ing_store   = 1'b1;
         ing_state_d = ST_PACKET;
       end
     end else if (ing_valid_s1) begin
-      case (ing_state_q)
+      case (ing_state_now)
         ST_IDLE: begin
           ing_framing_drop[RTR_DROP_NO_START] = 1'b1;
-          ing_state_d                         = ST_SKIP_START;
+          ing_state_d = ST_WAIT;
         end
-        ST_SKIP_LAST: begin
+        ST_DISCARD: begin
           if (ing_last_s1) begin
             ing_state_d = ST_IDLE;
           end
         end
         ST_PACKET: begin
+          ing_route_check = ing_length_word & ~ing_length_bad;
           if (ing_length_word && ing_length_bad) begin
             ing_framing_drop[RTR_DROP_LENGTH] = 1'b1;
-            ing_state_d                       = ing_last_s1 ? ST_IDLE : ST_SKIP_LAST;
+            ing_state_d = ing_last_s1 ? ST_IDLE : ST_DISCARD;
           end else if (ing_last_s1 && !ing_at_last) begin
             ing_framing_drop[RTR_DROP_EARLY_LAST] = 1'b1;
-            ing_state_d    = ST_IDLE;
+            ing_state_d = ST_IDLE;
           end else if (!ing_last_s1 && ing_at_last) begin
             ing_framing_drop[RTR_DROP_MISSING_LAST] = 1'b1;
-            ing_state_d                             = ST_SKIP_LAST;
+            ing_state_d = ST_DISCARD;
           end else begin
             ing_store    = 1'b1;
             ing_word_d   = ing_word_q + ONE_WORD;
@@ -273,7 +299,7 @@ module mlg_rtr_ingest #(
           end
         end
         default: begin
-          // Skipping up to the next start flag
+          // Waiting for a start flag
         end
       endcase
     end
@@ -281,7 +307,7 @@ module mlg_rtr_ingest #(
 
   mlg_tmr_reg #(
       .WIDTH      (FRAME_W),
-      .RESET_VALUE({ST_IDLE, {(2 * LEN_W) {1'b0}}})
+      .RESET_VALUE({ST_WAIT, {(2 * LEN_W) {1'b0}}})
   ) u_frame (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -291,9 +317,7 @@ module mlg_rtr_ingest #(
       .tmr_fix    (ing_fix[FIX_FRAME])
   );
 
-  // Word pairs with check bits
-
-  // Word 0 of a packet arrives with a start flag and counts as even
+  // Word pairs with check bits; word 0 comes with the start flag and is even
   wire ing_odd_word = ~ing_user_s1 & ing_word_q[0];
   wire ing_write_now = ing_store & (ing_odd_word | ing_good_end);
   reg [RTR_WORD_W-1:0] ing_pair_low_r;
@@ -315,11 +339,10 @@ module mlg_rtr_ingest #(
       .enc_check(ing_pair_check)
   );
 
-  // Route lookup: compare in the first word's framing cycle, pick next
-
-  wire                      ing_route_load_now = ing_valid_s1 & ing_user_s1;
-  wire [    RTR_ROUTES-1:0] ing_match_now;
-  wire [    RTR_ROUTES-1:0] ing_permit_now;
+  // Route compare, with the table as it is in word 0's framing cycle
+  wire ing_route_load_now = ing_valid_s1 & ing_user_s1;
+  wire [RTR_ROUTES-1:0] ing_match_now;
+  wire [RTR_ROUTES-1:0] ing_permit_now;
   wire [RTR_ROUTES*OUT-1:0] ing_dest_now;
 
   genvar route;
@@ -334,12 +357,11 @@ module mlg_rtr_ingest #(
     end
   endgenerate
 
-  reg                      ing_route_load_s2;
-  reg [    RTR_ROUTES-1:0] ing_match_s2;
-  reg [    RTR_ROUTES-1:0] ing_permit_s2;
+  reg ing_route_load_s2;
+  reg [RTR_ROUTES-1:0] ing_match_s2;
+  reg [RTR_ROUTES-1:0] ing_permit_s2;
   reg [RTR_ROUTES*OUT-1:0] ing_dest_s2;
-  reg [           OUT-1:0] ing_default_s2;
-  reg                      ing_idle_s2;
+  reg [OUT-1:0] ing_default_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -355,15 +377,14 @@ module mlg_rtr_ingest #(
       ing_permit_s2  <= ing_permit_now;
       ing_dest_s2    <= ing_dest_now;
       ing_default_s2 <= cfg_default_route[OUT-1:0];
-      ing_idle_s2    <= (ing_apid_s1 == RTR_APID_IDLE);
     end
   end
 
   // Lowest matching entry
-  reg     [OUT-1:0] ing_win_dest;
-  reg               ing_win_permit;
-  reg               ing_win_found;
-  integer           pick;
+  reg [OUT-1:0] ing_win_dest;
+  reg ing_win_permit;
+  reg ing_win_found;
+  integer pick;
 
   always @(*) begin
     ing_win_dest   = {OUT{1'b0}};
@@ -378,13 +399,11 @@ module mlg_rtr_ingest #(
     end
   end
 
-  wire [      OUT-1:0] ing_route_dest_d = ing_win_found ? ing_win_dest : ing_default_s2;
-  reg  [VERDICT_W-1:0] ing_verdict_d;
+  wire [OUT-1:0] ing_route_dest_d = ing_win_found ? ing_win_dest : ing_default_s2;
+  reg [VERDICT_W-1:0] ing_verdict_d;
 
   always @(*) begin
-    if (ing_idle_s2) begin
-      ing_verdict_d = VERDICT_IDLE;
-    end else if (ing_win_found && !ing_win_permit) begin
+    if (ing_win_found && !ing_win_permit) begin
       ing_verdict_d = VERDICT_UNPERMITTED;
     end else if (ing_route_dest_d == {OUT{1'b0}}) begin
       ing_verdict_d = VERDICT_UNROUTED;
@@ -392,11 +411,6 @@ module mlg_rtr_ingest #(
       ing_verdict_d = VERDICT_ROUTED;
     end
   end
-
-  // The verdict is held for the whole packet
-  wire [  ROUTE_W-1:0] ing_route_q;
-  wire [VERDICT_W-1:0] ing_verdict_q = ing_route_q[ROUTE_W-1-:VERDICT_W];
-  wire [      OUT-1:0] ing_route_dest_q = ing_route_q[OUT-1:0];
 
   mlg_tmr_reg #(
       .WIDTH      (ROUTE_W),
@@ -411,25 +425,26 @@ module mlg_rtr_ingest #(
   );
 
   // Ring write and packet end
-
-  reg                      ing_wr_s2;
-  reg [    RTR_RING_W-1:0] ing_wr_data_s2;
-  reg                      ing_good_end_s2;
-  reg [         LEN_W-1:0] ing_length_s2;
+  reg ing_wr_s2;
+  reg [RTR_RING_W-1:0] ing_wr_data_s2;
+  reg ing_good_end_s2;
+  reg [LEN_W-1:0] ing_length_s2;
   reg [RTR_DROP_KINDS-1:0] ing_framing_drop_s2;
-  reg                      ing_unreserve_s2;
+  reg ing_unreserve_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ing_wr_s2           <= 1'b0;
       ing_good_end_s2     <= 1'b0;
       ing_framing_drop_s2 <= {RTR_DROP_KINDS{1'b0}};
+      ing_route_check_s2  <= 1'b0;
       ing_unreserve_s2    <= 1'b0;
     end else begin
-      ing_wr_s2 <= ing_write_now;
-      ing_good_end_s2 <= ing_good_end;
+      ing_wr_s2           <= ing_write_now;
+      ing_good_end_s2     <= ing_good_end;
       ing_framing_drop_s2 <= ing_framing_drop;
-      ing_unreserve_s2 <= ing_unreserve_s1;
+      ing_route_check_s2  <= ing_route_check;
+      ing_unreserve_s2    <= ing_unreserve_s1;
     end
   end
 
@@ -442,60 +457,53 @@ module mlg_rtr_ingest #(
     end
   end
 
-  // A packet that framed well is pushed or dropped by its route verdict
-  wire ing_routed = (ing_verdict_q == VERDICT_ROUTED);
-  wire ing_push_now = ing_good_end_s2 & ing_routed;
-  reg [RTR_DROP_KINDS-1:0] ing_route_drop;
+  // A route drop at word 1 comes before that word's tlast rules
+  reg [RTR_DROP_KINDS-1:0] ing_drop_now;
 
   always @(*) begin
-    ing_route_drop = {RTR_DROP_KINDS{1'b0}};
-    ing_route_drop[RTR_DROP_IDLE] = ing_good_end_s2 & (ing_verdict_q == VERDICT_IDLE);
-    ing_route_drop[RTR_DROP_UNPERMITTED] = ing_good_end_s2 & (ing_verdict_q == VERDICT_UNPERMITTED);
-    ing_route_drop[RTR_DROP_UNROUTED] = ing_good_end_s2 & (ing_verdict_q == VERDICT_UNROUTED);
-  end
-
-  assign ing_unreserve   = ing_unreserve_s2;
-  assign ing_push        = ing_push_now;
-  assign ing_push_length = ing_length_s2;
-  assign ing_push_dest   = ing_route_dest_q;
-  assign ing_rewind      = (|ing_framing_drop_s2) | (ing_good_end_s2 & ~ing_routed);
-  assign ing_wr_en       = ing_wr_s2;
-  assign ing_wr_addr     = que_wr_addr;
-  assign ing_wr_data     = ing_wr_data_s2;
-
-  // Counter pulses
-
-  wire [               1:0] ing_fix_count;
-  reg                       ing_count_packet_r;
-  reg  [         LEN_W-1:0] ing_count_words_r;
-  reg  [RTR_DROP_KINDS-1:0] ing_drop_r;
-  reg  [         FIX_W-1:0] ing_tmr_fixes_r;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ing_count_packet_r <= 1'b0;
-      ing_count_words_r  <= {LEN_W{1'b0}};
-      ing_drop_r         <= {RTR_DROP_KINDS{1'b0}};
-      ing_tmr_fixes_r    <= {FIX_W{1'b0}};
-    end else begin
-      ing_count_packet_r <= ing_push_now;
-      ing_count_words_r  <= ing_push_now ? ing_length_s2 : {LEN_W{1'b0}};
-      ing_drop_r         <= ing_framing_drop_s2 | ing_route_drop;
-      ing_tmr_fixes_r    <= {{(FIX_W - 2) {1'b0}}, ing_fix_count};
+    ing_drop_now = ing_framing_drop_s2;
+    if (ing_route_bad) begin
+      ing_drop_now[RTR_DROP_EARLY_LAST]   = 1'b0;
+      ing_drop_now[RTR_DROP_MISSING_LAST] = 1'b0;
+      ing_drop_now[RTR_DROP_UNPERMITTED]  = (ing_verdict_q == VERDICT_UNPERMITTED);
+      ing_drop_now[RTR_DROP_UNROUTED]     = (ing_verdict_q == VERDICT_UNROUTED);
     end
   end
 
+  wire ing_push_now = ing_good_end_s2 & ~ing_route_bad;
+
+  assign ing_unreserve_end = ing_unreserve_s2;
+  assign ing_push          = ing_push_now;
+  assign ing_push_length   = ing_length_s2;
+  assign ing_push_dest     = ing_route_dest_q;
+  assign ing_rewind        = |ing_drop_now;
+  assign ing_wr_en         = ing_wr_s2;
+  assign ing_wr_addr       = que_wr_addr;
+  assign ing_wr_data       = ing_wr_data_s2;
+
+  // Counter pulses
+  wire [FIX_COUNT_W-1:0] ing_fix_count;
+  reg [FIX_W-1:0] ing_tmr_fixes_r;
+
   mlg_popcount #(
       .WIDTH  (FIXES),
-      .COUNT_W(2)
+      .COUNT_W(FIX_COUNT_W)
   ) u_fix_count (
       .pop_bits (ing_fix),
       .pop_count(ing_fix_count)
   );
 
-  assign ing_count_packet = ing_count_packet_r;
-  assign ing_count_words  = ing_count_words_r;
-  assign ing_drop         = ing_drop_r;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_tmr_fixes_r <= {FIX_W{1'b0}};
+    end else begin
+      ing_tmr_fixes_r <= {{(FIX_W - FIX_COUNT_W) {1'b0}}, ing_fix_count};
+    end
+  end
+
+  assign ing_count_packet = ing_push_now;
+  assign ing_count_words  = ing_push_now ? ing_length_s2 : {LEN_W{1'b0}};
+  assign ing_drop         = ing_drop_now;
   assign ing_tmr_fixes    = ing_tmr_fixes_r;
 
 endmodule
