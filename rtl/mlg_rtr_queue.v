@@ -13,7 +13,8 @@ module mlg_rtr_queue #(
     rst_n,
     cfg_max_words,
     ing_reserve,
-    ing_unreserve,
+    ing_unreserve_drop,
+    ing_unreserve_end,
     ing_push,
     ing_push_length,
     ing_push_dest,
@@ -35,6 +36,7 @@ module mlg_rtr_queue #(
     que_head_length,
     que_head_poisoned,
     que_flushed,
+    que_flushed_write,
     que_uncorrectable,
     que_entry_valid,
     que_entry_start,
@@ -66,7 +68,7 @@ module mlg_rtr_queue #(
   localparam START_LSB = LENGTH_LSB + LEN_W;
   localparam VALID_BIT = START_LSB + AW;
 
-  // Reservations: at most one open packet and one whose end is in flight
+  // Reservations: one open packet and one whose end is in flight
   localparam RESERVED_W = 2;
   localparam [PTR_W:0] RING_WORDS = 1 << AW;
   localparam LIMIT_W = PTR_W + 1;
@@ -84,7 +86,8 @@ module mlg_rtr_queue #(
 
   // Ingest
   input wire ing_reserve;
-  input wire ing_unreserve;
+  input wire ing_unreserve_drop;
+  input wire ing_unreserve_end;
   input wire ing_push;
   input wire [LEN_W-1:0] ing_push_length;
   input wire [OUT-1:0] ing_push_dest;
@@ -110,6 +113,7 @@ module mlg_rtr_queue #(
   output wire [OUT*LEN_W-1:0] que_head_length;
   output wire [OUT-1:0] que_head_poisoned;
   output wire [OUT-1:0] que_flushed;
+  output wire [OUT-1:0] que_flushed_write;
   output wire [1:0] que_uncorrectable;
 
   // Walk view and status
@@ -190,7 +194,8 @@ module mlg_rtr_queue #(
   // Reserved entries
   wire [RESERVED_W-1:0] que_reserved_q;
   wire [RESERVED_W-1:0] que_reserved_d = que_reserved_q +
-      {{(RESERVED_W - 1) {1'b0}}, ing_reserve} - {{(RESERVED_W - 1) {1'b0}}, ing_unreserve};
+      {{(RESERVED_W - 1) {1'b0}}, ing_reserve} - {{(RESERVED_W - 1) {1'b0}}, ing_unreserve_drop} -
+      {{(RESERVED_W - 1) {1'b0}}, ing_unreserve_end};
 
   mlg_tmr_reg #(
       .WIDTH      (RESERVED_W),
@@ -249,9 +254,8 @@ module mlg_rtr_queue #(
           {{(QPTR_W - 1) {1'b0}}, que_advance[out]};
       assign que_passed[out] = (que_send_ptr != que_head);
 
-      // Passing over an entry for this output without taking it can only
-      // follow a close, at the entry's write or while the output was closed.
-      assign que_flushed_now[out] = que_advance[out] & ~que_take & que_for_out;
+      // An entry written while the output was closed was counted then
+      assign que_flushed_now[out] = que_sweep[out] & que_for_out & ~que_done_out;
 
       assign que_head_valid[out] = que_waiting;
       assign que_head_index[out*INDEX_W+:INDEX_W] = que_send_index;
@@ -381,6 +385,7 @@ module mlg_rtr_queue #(
   wire [1:0] que_uncorrectable_now;
   wire [4:0] que_fix_count;
   reg [OUT-1:0] que_flushed_r;
+  reg [OUT-1:0] que_flushed_write_r;
   reg [1:0] que_uncorrectable_r;
   reg [FIX_W-1:0] que_tmr_fixes_r;
 
@@ -403,16 +408,19 @@ module mlg_rtr_queue #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       que_flushed_r       <= {OUT{1'b0}};
+      que_flushed_write_r <= {OUT{1'b0}};
       que_uncorrectable_r <= 2'd0;
       que_tmr_fixes_r     <= {FIX_W{1'b0}};
     end else begin
       que_flushed_r       <= que_flushed_now;
+      que_flushed_write_r <= {OUT{ing_push}} & ing_push_dest & out_closed;
       que_uncorrectable_r <= que_uncorrectable_now;
       que_tmr_fixes_r     <= {{(FIX_W - 5) {1'b0}}, que_fix_count};
     end
   end
 
   assign que_flushed = que_flushed_r;
+  assign que_flushed_write = que_flushed_write_r;
   assign que_uncorrectable = que_uncorrectable_r;
   assign que_tmr_fixes = que_tmr_fixes_r;
 
