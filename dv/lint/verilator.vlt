@@ -31,3 +31,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/mlg_cmp_host.v" -match "*apb_pwdata*"
 // The router's APB strobes and protection are ignored, as specified.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mlg_rtr_host.v" -match "*apb_pstrb*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mlg_rtr_host.v" -match "*apb_pprot*"
+// Destination bits above the build's outputs are ignored at the route lookup.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mlg_rtr_ingest.v" -match "*cfg_default_route*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mlg_rtr_ingest.v" -match "*cfg_route_dest*"
