@@ -1,0 +1,247 @@
+// Deficit round robin over the inputs for one output. The queue heads are
+// registered, and whenever the choice register is empty and the output is
+// open we take one head in the next cycle: the turn input's head while it
+// fits its deficit, else the head of the next input in order that has one,
+// which starts a new turn with a full quantum. The choice waits in the
+// register until the output starts or abandons it.
+module mlg_rtr_sched #(
+    parameter RTR_INPUTS = 4,
+    parameter RTR_RING_ADDR_W = 9
+) (
+    clk,
+    rst_n,
+    que_head_valid,
+    que_head_index,
+    que_head_start,
+    que_head_length,
+    que_head_poisoned,
+    cfg_quantum,
+    out_closed,
+    out_next_take,
+    sch_take,
+    sch_next_valid,
+    sch_next_input,
+    sch_next_index,
+    sch_next_start,
+    sch_next_length,
+    sch_next_poisoned,
+    sch_tmr_fixes
+);
+
+  `include "mlg_rtr_params.vh"
+
+  localparam INPUT_W = RTR_INPUT_INDEX_W;
+  localparam INDEX_W = RTR_QUEUE_INDEX_W;
+  localparam LENGTH_W = RTR_LENGTH_W;
+  localparam ADDR_W = RTR_RING_ADDR_W;
+  localparam TURN_W = INPUT_W + RTR_QUANTUM_W;
+  localparam CHOICE_W = 1 + INPUT_W + INDEX_W + ADDR_W + LENGTH_W + 1;
+  localparam integer LAST_INPUT_VALUE = RTR_INPUTS - 1;
+  localparam [INPUT_W-1:0] LAST_INPUT = LAST_INPUT_VALUE[INPUT_W-1:0];
+  // A take or a closed cycle is followed by two cycles without a choice,
+  // the time the queue and our head registers need to show the new head.
+  localparam SETTLE_W = 2;
+  localparam [SETTLE_W-1:0] SETTLE_CYCLES = 2'd2;
+  localparam FIX_TURN = 0;
+  localparam FIX_CHOICE = 1;
+  localparam FIXES = 2;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [RTR_INPUTS-1:0] que_head_valid;
+  input wire [RTR_INPUTS*INDEX_W-1:0] que_head_index;
+  input wire [RTR_INPUTS*ADDR_W-1:0] que_head_start;
+  input wire [RTR_INPUTS*LENGTH_W-1:0] que_head_length;
+  input wire [RTR_INPUTS-1:0] que_head_poisoned;
+  input wire [RTR_INPUTS*RTR_QUANTUM_W-1:0] cfg_quantum;
+  input wire out_closed;
+  input wire out_next_take;
+  output wire [RTR_INPUTS-1:0] sch_take;
+  output wire sch_next_valid;
+  output wire [INPUT_W-1:0] sch_next_input;
+  output wire [INDEX_W-1:0] sch_next_index;
+  output wire [ADDR_W-1:0] sch_next_start;
+  output wire [LENGTH_W-1:0] sch_next_length;
+  output wire sch_next_poisoned;
+  output wire [7:0] sch_tmr_fixes;
+
+  // Registered heads
+  reg [RTR_INPUTS-1:0] sch_head_valid_s1;
+  reg [RTR_INPUTS*INDEX_W-1:0] sch_head_index_s1;
+  reg [RTR_INPUTS*ADDR_W-1:0] sch_head_start_s1;
+  reg [RTR_INPUTS*LENGTH_W-1:0] sch_head_length_s1;
+  reg [RTR_INPUTS-1:0] sch_head_poisoned_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_head_valid_s1 <= {RTR_INPUTS{1'b0}};
+    end else begin
+      sch_head_valid_s1 <= que_head_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    sch_head_index_s1    <= que_head_index;
+    sch_head_start_s1    <= que_head_start;
+    sch_head_length_s1   <= que_head_length;
+    sch_head_poisoned_s1 <= que_head_poisoned;
+  end
+
+  // Head flags at the full index width
+  wire [RTR_MAX_INPUTS-1:0] sch_head_valid_all;
+  wire [RTR_MAX_INPUTS-1:0] sch_head_poisoned_all;
+
+  genvar slot;
+  generate
+    for (slot = 0; slot < RTR_MAX_INPUTS; slot = slot + 1) begin : g_head_flags
+      if (slot < RTR_INPUTS) begin : g_used
+        assign sch_head_valid_all[slot] = sch_head_valid_s1[slot];
+        assign sch_head_poisoned_all[slot] = sch_head_poisoned_s1[slot];
+      end else begin : g_unused
+        assign sch_head_valid_all[slot] = 1'b0;
+        assign sch_head_poisoned_all[slot] = 1'b0;
+      end
+    end
+  endgenerate
+
+  // Turn and deficit of the turn input. Every other input's deficit is zero.
+  wire [TURN_W-1:0] sch_turn_state;
+  wire [INPUT_W-1:0] sch_turn_q = sch_turn_state[TURN_W-1:RTR_QUANTUM_W];
+  wire [RTR_QUANTUM_W-1:0] sch_deficit_q = sch_turn_state[RTR_QUANTUM_W-1:0];
+  wire [FIXES-1:0] sch_fix;
+
+  // Choice register
+  wire [CHOICE_W-1:0] sch_choice_q;
+  wire sch_choice_valid = sch_choice_q[CHOICE_W-1];
+
+  // Settle count
+  reg [SETTLE_W-1:0] sch_settle_r;
+  wire sch_decide = ~sch_choice_valid & ~out_closed & (sch_settle_r == {SETTLE_W{1'b0}});
+
+  // Turn input's head against its deficit
+  wire sch_turn_waiting = sch_head_valid_all[sch_turn_q];
+  wire [LENGTH_W-1:0] sch_turn_length = sch_head_length_s1[sch_turn_q*LENGTH_W+:LENGTH_W];
+  wire sch_continue = sch_turn_waiting &
+      ({{(RTR_QUANTUM_W - LENGTH_W) {1'b0}}, sch_turn_length} <= sch_deficit_q);
+
+  // Next input in order after the turn input, the turn input itself last
+  reg sch_found;
+  reg [INPUT_W-1:0] sch_found_input;
+  reg [INPUT_W:0] sch_candidate;
+  integer step;
+
+  always @(*) begin
+    sch_found = 1'b0;
+    sch_found_input = sch_turn_q;
+    sch_candidate = {(INPUT_W + 1) {1'b0}};
+    for (step = 1; step <= RTR_INPUTS; step = step + 1) begin
+      sch_candidate = {1'b0, sch_turn_q} + step[INPUT_W:0];
+      if (sch_candidate >= RTR_INPUTS[INPUT_W:0]) begin
+        sch_candidate = sch_candidate - RTR_INPUTS[INPUT_W:0];
+      end
+      if (!sch_found && sch_head_valid_all[sch_candidate[INPUT_W-1:0]]) begin
+        sch_found = 1'b1;
+        sch_found_input = sch_candidate[INPUT_W-1:0];
+      end
+    end
+  end
+
+  // Decision
+  wire sch_take_any = sch_decide & (sch_continue | sch_found);
+  wire [INPUT_W-1:0] sch_pick = sch_continue ? sch_turn_q : sch_found_input;
+  wire [LENGTH_W-1:0] sch_pick_length = sch_head_length_s1[sch_pick*LENGTH_W+:LENGTH_W];
+  wire [RTR_QUANTUM_W-1:0] sch_pick_length_wide = {
+    {(RTR_QUANTUM_W - LENGTH_W) {1'b0}}, sch_pick_length
+  };
+  wire [RTR_QUANTUM_W-1:0] sch_quantum = cfg_quantum[sch_found_input*RTR_QUANTUM_W+:RTR_QUANTUM_W];
+
+  // A head longer than a fresh quantum cannot pass the register checks. It
+  // is still sent, alone in its turn, so that no input can stall.
+  reg [RTR_QUANTUM_W-1:0] sch_deficit_next;
+
+  always @(*) begin
+    if (sch_continue) begin
+      sch_deficit_next = sch_deficit_q - sch_pick_length_wide;
+    end else if (sch_quantum >= sch_pick_length_wide) begin
+      sch_deficit_next = sch_quantum - sch_pick_length_wide;
+    end else begin
+      sch_deficit_next = {RTR_QUANTUM_W{1'b0}};
+    end
+  end
+
+  // The turn ends with a zero deficit when nothing fits or nothing waits
+  wire sch_turn_wr_en = sch_decide;
+  wire [TURN_W-1:0] sch_turn_wr_data = sch_take_any ? {sch_pick, sch_deficit_next} :
+      {sch_turn_q, {RTR_QUANTUM_W{1'b0}}};
+
+  mlg_tmr_reg #(
+      .WIDTH      (TURN_W),
+      .RESET_VALUE({LAST_INPUT, {RTR_QUANTUM_W{1'b0}}})
+  ) u_turn (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .tmr_wr_en  (sch_turn_wr_en),
+      .tmr_wr_data(sch_turn_wr_data),
+      .tmr_q      (sch_turn_state),
+      .tmr_fix    (sch_fix[FIX_TURN])
+  );
+
+  // Choice register
+  wire [CHOICE_W-1:0] sch_choice_load = {
+    1'b1,
+    sch_pick,
+    sch_head_index_s1[sch_pick*INDEX_W+:INDEX_W],
+    sch_head_start_s1[sch_pick*ADDR_W+:ADDR_W],
+    sch_pick_length,
+    sch_head_poisoned_all[sch_pick]
+  };
+
+  mlg_tmr_reg #(
+      .WIDTH      (CHOICE_W),
+      .RESET_VALUE({CHOICE_W{1'b0}})
+  ) u_choice (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .tmr_wr_en  (sch_take_any | out_next_take),
+      .tmr_wr_data(sch_take_any ? sch_choice_load : {CHOICE_W{1'b0}}),
+      .tmr_q      (sch_choice_q),
+      .tmr_fix    (sch_fix[FIX_CHOICE])
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_settle_r <= SETTLE_CYCLES;
+    end else if (sch_take_any || out_closed) begin
+      sch_settle_r <= SETTLE_CYCLES;
+    end else if (sch_settle_r != {SETTLE_W{1'b0}}) begin
+      sch_settle_r <= sch_settle_r - 1'b1;
+    end
+  end
+
+  genvar input_index;
+  generate
+    for (input_index = 0; input_index < RTR_INPUTS; input_index = input_index + 1) begin : g_take
+      assign sch_take[input_index] = sch_take_any & (sch_pick == input_index);
+    end
+  endgenerate
+
+  // TMR corrections
+  reg [7:0] sch_tmr_fixes_r;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_tmr_fixes_r <= 8'd0;
+    end else begin
+      sch_tmr_fixes_r <= {7'd0, sch_fix[FIX_TURN]} + {7'd0, sch_fix[FIX_CHOICE]};
+    end
+  end
+
+  assign sch_next_valid = sch_choice_valid;
+  assign sch_next_input = sch_choice_q[CHOICE_W-2-:INPUT_W];
+  assign sch_next_index = sch_choice_q[CHOICE_W-2-INPUT_W-:INDEX_W];
+  assign sch_next_start = sch_choice_q[LENGTH_W+1+:ADDR_W];
+  assign sch_next_length = sch_choice_q[1+:LENGTH_W];
+  assign sch_next_poisoned = sch_choice_q[0];
+  assign sch_tmr_fixes = sch_tmr_fixes_r;
+
+endmodule
