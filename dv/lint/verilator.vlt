@@ -28,3 +28,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/mlg_cmp_host.v" -match "*apb_pstrb*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mlg_cmp_host.v" -match "*apb_pprot*"
 // No compressor register is wider than 24 bits.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mlg_cmp_host.v" -match "*apb_pwdata*"
+// A router output reports the single errors of the words it reads before they
+// enter its buffer, so the correction at the buffer head is not reported again.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mlg_rtr_output.v" -match "*out_head_corrected*"
