@@ -34,3 +34,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/mlg_rtr_host.v" -match "*apb_pprot*"
 // Destination bits above the build's outputs are ignored at the route lookup.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mlg_rtr_ingest.v" -match "*cfg_default_route*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mlg_rtr_ingest.v" -match "*cfg_route_dest*"
+// A router output reports the single errors of the words it reads before they
+// enter its buffer, so the correction at the buffer head is not reported again.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mlg_rtr_output.v" -match "*out_head_corrected*"
