@@ -27,6 +27,7 @@ module mlg_rtr_host #(
     ing_count_words,
     ing_drop,
     que_flushed,
+    que_flushed_write,
     que_uncorrectable,
     wlk_corrected,
     out_count_packet,
@@ -36,7 +37,6 @@ module mlg_rtr_host #(
     out_count_flushed,
     ing_tmr_fixes,
     que_tmr_fixes,
-    wlk_tmr_fixes,
     sch_tmr_fixes,
     out_tmr_fixes,
     core_tmr_fix,
@@ -74,9 +74,9 @@ module mlg_rtr_host #(
   localparam REGS_FIX_W = 5 + IN + OUT + IN * OUT + 2 * RTR_ROUTES;
   localparam REGS_FIX_SUM_W = 6;
 
-  // Fix sums: per input ingest, queue and walk, per output scheduler and
-  // output, then the total
-  localparam INPUT_FIX_SUM_W = UNIT_FIX_W + 2;
+  // Fix sums: per input ingest and queue, per output scheduler and output,
+  // then the total
+  localparam INPUT_FIX_SUM_W = UNIT_FIX_W + 1;
   localparam OUTPUT_FIX_SUM_W = UNIT_FIX_W + 1;
   localparam FIX_TOTAL_W = 13;
 
@@ -84,7 +84,7 @@ module mlg_rtr_host #(
   localparam IN_COUNTERS = RTR_IN_COUNTERS;
   localparam IN_INC_W = RTR_LENGTH_W;
   localparam OUT_COUNTERS = RTR_OUT_COUNTERS;
-  localparam OUT_INC_W = 3;
+  localparam OUT_INC_W = 4;
   localparam CNT_CORRECTED = 0;
   localparam CNT_UNCORRECTABLE = 1;
   localparam CNT_TMR_FIXES = 2;
@@ -140,6 +140,7 @@ module mlg_rtr_host #(
   input wire [IN*RTR_LENGTH_W-1:0] ing_count_words;
   input wire [IN*RTR_DROP_KINDS-1:0] ing_drop;
   input wire [IN*OUT-1:0] que_flushed;
+  input wire [IN*OUT-1:0] que_flushed_write;
   input wire [IN*PAIR_COUNT_W-1:0] que_uncorrectable;
   input wire [IN*PAIR_COUNT_W-1:0] wlk_corrected;
   input wire [OUT-1:0] out_count_packet;
@@ -149,7 +150,6 @@ module mlg_rtr_host #(
   input wire [OUT*PAIR_COUNT_W-1:0] out_count_flushed;
   input wire [IN*UNIT_FIX_W-1:0] ing_tmr_fixes;
   input wire [IN*UNIT_FIX_W-1:0] que_tmr_fixes;
-  input wire [IN*UNIT_FIX_W-1:0] wlk_tmr_fixes;
   input wire [OUT*UNIT_FIX_W-1:0] sch_tmr_fixes;
   input wire [OUT*UNIT_FIX_W-1:0] out_tmr_fixes;
   input wire core_tmr_fix;
@@ -273,9 +273,8 @@ module mlg_rtr_host #(
       hst_regs_fix_count_r <= hst_regs_fix_count;
       for (fix_index = 0; fix_index < IN; fix_index = fix_index + 1) begin
         hst_input_fix_r[fix_index*INPUT_FIX_SUM_W+:INPUT_FIX_SUM_W] <=
-            {2'b00, ing_tmr_fixes[fix_index*UNIT_FIX_W+:UNIT_FIX_W]} +
-            {2'b00, que_tmr_fixes[fix_index*UNIT_FIX_W+:UNIT_FIX_W]} +
-            {2'b00, wlk_tmr_fixes[fix_index*UNIT_FIX_W+:UNIT_FIX_W]};
+            {1'b0, ing_tmr_fixes[fix_index*UNIT_FIX_W+:UNIT_FIX_W]} +
+            {1'b0, que_tmr_fixes[fix_index*UNIT_FIX_W+:UNIT_FIX_W]};
       end
       for (fix_index = 0; fix_index < OUT; fix_index = fix_index + 1) begin
         hst_output_fix_r[fix_index*OUTPUT_FIX_SUM_W+:OUTPUT_FIX_SUM_W] <=
@@ -337,8 +336,10 @@ module mlg_rtr_host #(
       .cnt_q  (hst_in_cnt_q)
   );
 
-  // Output counters. FLUSHED adds the output's own abandoned packets and
-  // the entries that each queue's close sweep released for it.
+  // Output counters. FLUSHED adds the output's own abandoned packets, the
+  // entries that each queue's close sweep released for it and the entries
+  // written while it was closed.
+  localparam [OUT_INC_W-1:0] ONE = 1;
   reg [OUT*OUT_COUNTERS*OUT_INC_W-1:0] hst_out_inc;
   reg [OUT*OUT_COUNTERS*OUT_INC_W-1:0] hst_out_inc_r;
   reg [OUT_INC_W-1:0] hst_flushed_sum;
@@ -347,24 +348,21 @@ module mlg_rtr_host #(
   always @(*) begin
     hst_out_inc = {(OUT * OUT_COUNTERS * OUT_INC_W) {1'b0}};
     for (fix_index = 0; fix_index < OUT; fix_index = fix_index + 1) begin
-      hst_flushed_sum = {1'b0, out_count_flushed[fix_index*PAIR_COUNT_W+:PAIR_COUNT_W]};
+      hst_flushed_sum = {2'b00, out_count_flushed[fix_index*PAIR_COUNT_W+:PAIR_COUNT_W]};
       for (counter = 0; counter < IN; counter = counter + 1) begin
-        hst_flushed_sum = hst_flushed_sum + {2'b00, que_flushed[counter*OUT+fix_index]};
+        hst_flushed_sum = hst_flushed_sum + (que_flushed[counter*OUT+fix_index] ? ONE : 0) +
+            (que_flushed_write[counter*OUT+fix_index] ? ONE : 0);
       end
-      hst_out_inc[(fix_index*OUT_COUNTERS+RTR_OUT_COUNT_PACKETS)*OUT_INC_W+:OUT_INC_W] = {
-        2'b00, out_count_packet[fix_index]
-      };
-      hst_out_inc[(fix_index*OUT_COUNTERS+RTR_OUT_COUNT_WORDS)*OUT_INC_W+:OUT_INC_W] = {
-        2'b00, out_count_word[fix_index]
-      };
+      hst_out_inc[(fix_index*OUT_COUNTERS+RTR_OUT_COUNT_PACKETS)*OUT_INC_W+:OUT_INC_W] =
+          out_count_packet[fix_index] ? ONE : 0;
+      hst_out_inc[(fix_index*OUT_COUNTERS+RTR_OUT_COUNT_WORDS)*OUT_INC_W+:OUT_INC_W] =
+          out_count_word[fix_index] ? ONE : 0;
       hst_out_inc[(fix_index*OUT_COUNTERS+RTR_OUT_COUNT_FLUSHED)*OUT_INC_W+:OUT_INC_W] =
           hst_flushed_sum;
-      hst_out_inc[(fix_index*OUT_COUNTERS+RTR_OUT_COUNT_POISONED)*OUT_INC_W+:OUT_INC_W] = {
-        2'b00, out_count_poisoned[fix_index]
-      };
-      hst_out_inc[(fix_index*OUT_COUNTERS+RTR_OUT_COUNT_FLUSHES)*OUT_INC_W+:OUT_INC_W] = {
-        2'b00, out_count_flush[fix_index]
-      };
+      hst_out_inc[(fix_index*OUT_COUNTERS+RTR_OUT_COUNT_POISONED)*OUT_INC_W+:OUT_INC_W] =
+          out_count_poisoned[fix_index] ? ONE : 0;
+      hst_out_inc[(fix_index*OUT_COUNTERS+RTR_OUT_COUNT_FLUSHES)*OUT_INC_W+:OUT_INC_W] =
+          out_count_flush[fix_index] ? ONE : 0;
     end
   end
 
@@ -462,7 +460,7 @@ module mlg_rtr_host #(
   assign hst_err_set[RTR_ERR_CORRECTED] = |wlk_corrected;
   assign hst_err_set[RTR_ERR_UNCORRECTABLE] = |que_uncorrectable;
   assign hst_err_set[RTR_ERR_TMR] = core_tmr_fix | (|hst_regs_fix) | (|ing_tmr_fixes) |
-      (|que_tmr_fixes) | (|wlk_tmr_fixes) | (|sch_tmr_fixes) | (|out_tmr_fixes);
+      (|que_tmr_fixes) | (|sch_tmr_fixes) | (|out_tmr_fixes);
   assign hst_err_set[RTR_ERR_POISONED] = |out_count_poisoned;
 
   wire [RTR_ERR_CAUSES-1:0] hst_err_clear = {RTR_ERR_CAUSES{hst_wr_err_status}} &

@@ -38,6 +38,7 @@ module rtr_host_bench #(
   reg [IN*9-1:0] ing_count_words = '0;
   reg [IN*DROP_KINDS-1:0] ing_drop = '0;
   reg [IN*OUT-1:0] que_flushed = '0;
+  reg [IN*OUT-1:0] que_flushed_write = '0;
   reg [IN*2-1:0] que_uncorrectable = '0;
   reg [IN*2-1:0] wlk_corrected = '0;
   reg [OUT-1:0] out_count_packet = '0;
@@ -47,7 +48,6 @@ module rtr_host_bench #(
   reg [OUT*2-1:0] out_count_flushed = '0;
   reg [IN*8-1:0] ing_tmr_fixes = '0;
   reg [IN*8-1:0] que_tmr_fixes = '0;
-  reg [IN*8-1:0] wlk_tmr_fixes = '0;
   reg [OUT*8-1:0] sch_tmr_fixes = '0;
   reg [OUT*8-1:0] out_tmr_fixes = '0;
   reg core_tmr_fix = 1'b0;
@@ -91,6 +91,7 @@ module rtr_host_bench #(
       .ing_count_words   (ing_count_words),
       .ing_drop          (ing_drop),
       .que_flushed       (que_flushed),
+      .que_flushed_write (que_flushed_write),
       .que_uncorrectable (que_uncorrectable),
       .wlk_corrected     (wlk_corrected),
       .out_count_packet  (out_count_packet),
@@ -100,7 +101,6 @@ module rtr_host_bench #(
       .out_count_flushed (out_count_flushed),
       .ing_tmr_fixes     (ing_tmr_fixes),
       .que_tmr_fixes     (que_tmr_fixes),
-      .wlk_tmr_fixes     (wlk_tmr_fixes),
       .sch_tmr_fixes     (sch_tmr_fixes),
       .out_tmr_fixes     (out_tmr_fixes),
       .core_tmr_fix      (core_tmr_fix),
@@ -365,7 +365,7 @@ module rtr_host_bench #(
         for (int k = 0; k < DROP_KINDS; k++) p_in[i][2+k] = ing_drop[i*DROP_KINDS+k];
         if (|ing_drop[i*DROP_KINDS+:6]) err_set[0] = 1'b1;
         if (ing_drop[i*DROP_KINDS+8] || ing_drop[i*DROP_KINDS+9]) err_set[1] = 1'b1;
-        fixes += ing_tmr_fixes[i*8+:8] + que_tmr_fixes[i*8+:8] + wlk_tmr_fixes[i*8+:8];
+        fixes += ing_tmr_fixes[i*8+:8] + que_tmr_fixes[i*8+:8];
       end
       p_corrected = 0;
       p_uncorrectable = 0;
@@ -379,7 +379,8 @@ module rtr_host_bench #(
         p_out[o][0] = out_count_packet[o];
         p_out[o][1] = out_count_word[o];
         p_out[o][2] = out_count_flushed[o*2+:2];
-        for (int i = 0; i < IN; i++) p_out[o][2] += que_flushed[i*OUT+o];
+        for (int i = 0; i < IN; i++)
+        p_out[o][2] += que_flushed[i*OUT+o] + que_flushed_write[i*OUT+o];
         p_out[o][3] = out_count_poisoned[o];
         p_out[o][4] = out_count_flush[o];
         if (out_count_poisoned[o]) err_set[5] = 1'b1;
@@ -484,9 +485,9 @@ module rtr_host_bench #(
       que_uncorrectable[i*2+:2] = $urandom_range(0, 5) == 0 ? 2'($urandom) : 2'd0;
       ing_tmr_fixes[i*8+:8] = $urandom_range(0, 9) == 0 ? 8'($urandom) : 8'd0;
       que_tmr_fixes[i*8+:8] = $urandom_range(0, 9) == 0 ? 8'($urandom) : 8'd0;
-      wlk_tmr_fixes[i*8+:8] = $urandom_range(0, 9) == 0 ? 8'($urandom) : 8'd0;
     end
     que_flushed = $urandom_range(0, 3) == 0 ? (IN * OUT)'($urandom) : '0;
+    que_flushed_write = $urandom_range(0, 3) == 0 ? (IN * OUT)'($urandom) : '0;
     for (int o = 0; o < OUT; o++) begin
       out_count_packet[o] = $urandom_range(0, 3) == 0;
       out_count_word[o] = $urandom_range(0, 1);
@@ -509,8 +510,8 @@ module rtr_host_bench #(
     que_uncorrectable = '0;
     ing_tmr_fixes = '0;
     que_tmr_fixes = '0;
-    wlk_tmr_fixes = '0;
     que_flushed = '0;
+    que_flushed_write = '0;
     out_count_packet = '0;
     out_count_word = '0;
     out_count_poisoned = '0;
