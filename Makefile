@@ -5,7 +5,7 @@ SHELL := /bin/bash
 include tools/tools.mk
 
 BUILD_DIR := build
-BUILDS := default small cmp
+BUILDS := default small cmp rtr rtr_small
 RTL_LIST := rtl/mlg.f
 RTL_FILES := $(filter %.v,$(shell cat $(RTL_LIST)))
 RTL_MODULES := $(basename $(notdir $(RTL_FILES)))
@@ -34,9 +34,13 @@ LINT_TOP ?= $(if $(wildcard rtl/mlg_top.v),mlg_top)
 BUILD_TOP_default = $(LINT_TOP)
 BUILD_TOP_small = $(LINT_TOP)
 BUILD_TOP_cmp = mlg_cmp_top
+BUILD_TOP_rtr = mlg_rtr_top
+BUILD_TOP_rtr_small = mlg_rtr_top
 BUILD_ASSERTS_default = $(ASSERT_FILES)
 BUILD_ASSERTS_small = $(ASSERT_FILES)
 BUILD_ASSERTS_cmp = $(CMP_ASSERT_FILES)
+BUILD_ASSERTS_rtr = $(RTR_ASSERT_FILES)
+BUILD_ASSERTS_rtr_small = $(RTR_ASSERT_FILES)
 
 VERILATOR ?= verilator
 VERILATOR_LINT := $(VERILATOR) --lint-only -Wall dv/lint/verilator.vlt
