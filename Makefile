@@ -127,7 +127,9 @@ LINT_SUMMARY = for job in $(2); do \
 # constraints in syn/ and fails on negative setup slack. A unit can be the
 # top, with its ports as the timing boundary, and one that is not yet in the
 # source list is found in rtl/ with its submodules. The compressor maps with
-# SYNTH_TOP=mlg_cmp_top SYNTH_BUILD=cmp SYNTH_SDC=syn/mlg_cmp_top.sdc.
+# SYNTH_TOP=mlg_cmp_top SYNTH_BUILD=cmp SYNTH_SDC=syn/mlg_cmp_top.sdc, and the
+# router with SYNTH_TOP=mlg_rtr_top SYNTH_BUILD=rtr (or rtr_small)
+# SYNTH_SDC=syn/mlg_rtr_top.sdc.
 
 SYNTH_DIR := $(BUILD_DIR)/synth
 SYNTH_TOP ?= mlg_top
@@ -163,8 +165,9 @@ synth:
 # PNR_SDC_<block> names them, otherwise syn/mlg_top.sdc. A block passes only
 # when every step does. mlg_top is laid out whole, by default in the small
 # build, which takes about a quarter of the time of the default build. The
-# compressor is laid out with PNR_BUILD=cmp PNR_BLOCKS=mlg_cmp_top. It does
-# not run in CI.
+# compressor is laid out with PNR_BUILD=cmp PNR_BLOCKS=mlg_cmp_top and the
+# router with PNR_BUILD=rtr_small PNR_BLOCKS=mlg_rtr_top. It does not run in
+# CI.
 
 PNR_BUILD ?= small
 PNR_DIR = $(BUILD_DIR)/pnr/$(PNR_BUILD)
@@ -172,6 +175,7 @@ PNR_BLOCKS ?= mlg_top
 PNR_CONFIG := syn/pnr/config.mk
 PNR_SDC := syn/mlg_top.sdc
 PNR_SDC_mlg_cmp_top := syn/mlg_cmp_top.sdc
+PNR_SDC_mlg_rtr_top := syn/mlg_rtr_top.sdc
 PNR_RESULTS_LIST := $(PNR_BLOCKS:%=$(PNR_DIR)/%.result)
 
 pnr:

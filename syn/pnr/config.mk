@@ -11,6 +11,7 @@ export DESIGN_NICKNAME = $(DESIGN_NAME)
 export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
 # Constraints: the detector's unless the block has its own
 PNR_SDC_mlg_cmp_top = mlg_cmp_top.sdc
+PNR_SDC_mlg_rtr_top = mlg_rtr_top.sdc
 export SDC_FILE = $(abspath $(PNR_CONFIG_DIR)/../$(or $(PNR_SDC_$(DESIGN_NAME)),mlg_top.sdc))
 
 # Corners
