@@ -9,9 +9,11 @@ BUILDS := default small cmp
 RTL_LIST := rtl/mlg.f
 RTL_FILES := $(filter %.v,$(shell cat $(RTL_LIST)))
 RTL_MODULES := $(basename $(notdir $(RTL_FILES)))
-# The compressor's checkers bind to units that the detector's build lacks.
+# The compressor's and the router's checkers bind to units that the
+# detector's build lacks.
 CMP_ASSERT_FILES := $(sort $(wildcard dv/assert/mlg_cmp_*.sv)) dv/assert/mlg_ram_2p_chk.sv
-ASSERT_FILES := $(filter-out $(CMP_ASSERT_FILES),$(sort $(wildcard dv/assert/*.sv)))
+RTR_ASSERT_FILES := $(sort $(wildcard dv/assert/mlg_rtr_*.sv))
+ASSERT_FILES := $(filter-out $(CMP_ASSERT_FILES) $(RTR_ASSERT_FILES),$(sort $(wildcard dv/assert/*.sv)))
 
 # SRAM macros behind mlg_ram_1p and mlg_ram_2p
 SRAM_MACROS := RM_IHPSG13_1P_512x64_c2_bm_bist \

@@ -1,0 +1,109 @@
+// Assertions for the router's packet input
+
+module mlg_rtr_ingest_chk #(
+    parameter int OUT = 2,
+    parameter int LEN_W = 9,
+    parameter int DROP_KINDS = 10
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  rin_tvalid,
+    input logic                  rin_tready,
+    input logic                  cfg_enable,
+    input logic [     LEN_W-1:0] cfg_max_words,
+    input logic                  que_room,
+    input logic                  ing_hold_q,
+    input logic                  ing_in_packet,
+    input logic                  ing_last_s1,
+    input logic                  ing_enable_s1,
+    input logic                  ing_reserve,
+    input logic                  ing_unreserve_drop,
+    input logic                  ing_unreserve_end,
+    input logic                  ing_push,
+    input logic [     LEN_W-1:0] ing_push_length,
+    input logic [       OUT-1:0] ing_push_dest,
+    input logic                  ing_rewind,
+    input logic                  ing_wr_en,
+    input logic [DROP_KINDS-1:0] ing_drop
+);
+
+  localparam int CUT = 1;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Admission: ready never falls inside a packet, and a packet that opens
+  // without a reservation to take over needs room
+  a_ready_while_held :
+  assert property (cfg_enable && ing_hold_q |-> rin_tready);
+  a_ready_when_disabled :
+  assert property (!cfg_enable |-> rin_tready);
+  a_held_in_packet :
+  assert property (ing_in_packet && !ing_last_s1 && ing_enable_s1 && cfg_enable |-> ing_hold_q);
+  a_reserve_with_room :
+  assert property (ing_reserve |-> que_room);
+  a_one_reservation :
+  assert property (!(ing_reserve && ing_unreserve_drop));
+
+  // Port A: at most two ring writes in any three cycles
+  a_write_budget :
+  assert property (ing_wr_en && $past(ing_wr_en) |-> !$past(ing_wr_en, 2));
+
+  // Packet ends
+  a_push_length :
+  assert property (ing_push |-> ing_push_length >= 2 && ing_push_length <= cfg_max_words);
+  a_push_routed :
+  assert property (ing_push |-> ing_push_dest != '0);
+  a_push_or_drop :
+  assert property (!(ing_push && ing_rewind));
+  a_push_returns_room :
+  assert property (ing_push |-> ing_unreserve_end);
+  a_one_drop :
+  assert property ($countones(ing_drop) <= 1 || ($countones(ing_drop) == 2 && ing_drop[CUT]));
+  a_known :
+  assert property (!$isunknown(
+      {
+        rin_tready,
+        ing_reserve,
+        ing_unreserve_drop,
+        ing_unreserve_end,
+        ing_push,
+        ing_wr_en,
+        ing_drop
+      }
+  ));
+
+  c_reserve :
+  cover property (ing_reserve);
+  c_takeover :
+  cover property (ing_hold_q && rin_tvalid && rin_tready && !que_room);
+
+endmodule
+
+bind mlg_rtr_ingest mlg_rtr_ingest_chk #(
+    .OUT       (RTR_OUTPUTS),
+    .LEN_W     (RTR_LENGTH_W),
+    .DROP_KINDS(RTR_DROP_KINDS)
+) u_ingest_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .rin_tvalid        (rin_tvalid),
+    .rin_tready        (rin_tready),
+    .cfg_enable        (cfg_enable),
+    .cfg_max_words     (cfg_max_words),
+    .que_room          (que_room),
+    .ing_hold_q        (ing_hold_q),
+    .ing_in_packet     (ing_state_q == ST_PACKET),
+    .ing_last_s1       (ing_last_s1),
+    .ing_enable_s1     (ing_enable_s1),
+    .ing_reserve       (ing_reserve),
+    .ing_unreserve_drop(ing_unreserve_drop),
+    .ing_unreserve_end (ing_unreserve_end),
+    .ing_push          (ing_push),
+    .ing_push_length   (ing_push_length),
+    .ing_push_dest     (ing_push_dest),
+    .ing_rewind        (ing_rewind),
+    .ing_wr_en         (ing_wr_en),
+    .ing_drop          (ing_drop)
+);
