@@ -170,7 +170,7 @@ module mlg_rtr_ingest #(
   // A reservation that ends at a tlast goes back with the packet's end, so
   // a good packet's entry is pushed in the same cycle. One that a drop left
   // behind goes back at once.
-  assign ing_reserve = ~ing_hold_q & ing_hold_d;
+  assign ing_reserve = ~ing_hold_q & ing_live_start;
   assign ing_unreserve_drop = ing_hold_q & ~ing_hold_d & ~ing_live_last;
 
   // Word register
