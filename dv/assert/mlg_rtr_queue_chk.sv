@@ -52,6 +52,12 @@ module mlg_rtr_queue_chk #(
   assign head_index = que_head[3:0];
   assign tail_index = que_tail[3:0];
 
+  // Ring words of the entry at the release index
+  logic [LEN_W-1:0] head_length;
+  logic [AW:0] head_pairs;
+  assign head_length = que_length[head_index*LEN_W+:LEN_W];
+  assign head_pairs  = (AW + 1)'((head_length + 1) >> 1);
+
   // Places: valid and reserved entries never exceed the queue
   a_places :
   assert property (6'(valid_count) + 6'(que_reserved_q) <= 6'(DEPTH));
@@ -85,11 +91,7 @@ module mlg_rtr_queue_chk #(
   assert property (que_release |-> que_valid[head_index] && valid_count != 0 &&
                    &que_done[head_index*OUT+:OUT]);
   a_release_words :
-  assert property (que_release |=> que_release_ptr == $past(
-      que_release_ptr
-  ) + (AW + 1)'(($past(
-      que_length[head_index*LEN_W+:LEN_W]
-  ) + 1) >> 1));
+  assert property (que_release |=> que_release_ptr == $past(que_release_ptr) + $past(head_pairs));
 
   // Send pointers stay between the release index and the tail
   generate
