@@ -408,27 +408,20 @@ module mlg_rtr_walk #(
     end
   end
 
-  // Counts and poison
+  // Counts and poison. The poison is not registered, so that its entry is
+  // still the one that was read.
   reg [1:0] wlk_corrected_r;
-  reg wlk_poison_set_r;
-  reg [INDEX_W-1:0] wlk_poison_index_r;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wlk_corrected_r  <= 2'd0;
-      wlk_poison_set_r <= 1'b0;
+      wlk_corrected_r <= 2'd0;
     end else begin
-      wlk_corrected_r  <= {1'b0, wlk_report_push} + {1'b0, wlk_find_push};
-      wlk_poison_set_r <= wlk_double_s3 & que_entry_valid[wlk_entry_s3] & ~wlk_find_rewritten;
+      wlk_corrected_r <= {1'b0, wlk_report_push} + {1'b0, wlk_find_push};
     end
   end
 
-  always @(posedge clk) begin
-    wlk_poison_index_r <= wlk_entry_s3;
-  end
-
   assign wlk_corrected = wlk_corrected_r;
-  assign wlk_poison_set = wlk_poison_set_r;
-  assign wlk_poison_index = wlk_poison_index_r;
+  assign wlk_poison_set = wlk_double_s3 & que_entry_valid[wlk_entry_s3] & ~wlk_find_rewritten;
+  assign wlk_poison_index = wlk_entry_s3;
 
 endmodule
