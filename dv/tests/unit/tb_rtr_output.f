@@ -6,3 +6,6 @@ rtl/mlg_secded_dec.v
 rtl/mlg_rtr_sched.v
 rtl/mlg_rtr_output.v
 rtl/mlg_rtr_walk.v
+dv/assert/mlg_rtr_sched_chk.sv
+dv/assert/mlg_rtr_output_chk.sv
+dv/assert/mlg_rtr_walk_chk.sv

@@ -1119,7 +1119,7 @@ module tb;
     single_percent = 20;
     double_percent = 5;
     for (int o = 0; o < OUT; o++) begin
-      for (int i = 0; i < IN; i++) cfg_quantum[o][12*i+:12] = 12'($urandom_range(40, 100));
+      for (int i = 0; i < IN; i++) cfg_quantum[o][12*i+:12] <= 12'($urandom_range(40, 100));
     end
     random_packets(800);
     drain(200000);
@@ -1206,17 +1206,17 @@ module tb;
     drain(2000);
 
     // Hold-off flush of output 0 while output 1 runs, with W_SAFE holding the count for a while
-    cfg_holdoff[0] = 40;
+    cfg_holdoff[0] <= 40;
     ready_percent[0] = 0;
     ready_percent[1] = 90;
     min_len = 2;
     max_len = 30;
     random_packets(30);
     run_cycles(30);
-    wrp_force = 1'b1;
+    wrp_force <= 1'b1;
     run_cycles(200);
     if (exp_flushes[0] != 0 || seen_flushes[0] != 0) fail("a flush under W_SAFE");
-    wrp_force = 1'b0;
+    wrp_force <= 1'b0;
     run_cycles(400);
     if (exp_flushes[0] != 1)
       fail($sformatf("%0d flushes expected after the stall", exp_flushes[0]));
@@ -1235,8 +1235,8 @@ module tb;
     ready_percent[1] = 50;
     random_packets(200);
     drain(60000);
-    cfg_holdoff[0] = 0;
-    cfg_holdoff[1] = 0;
+    cfg_holdoff[0] <= 0;
+    cfg_holdoff[1] <= 0;
     $display("tb_rtr_output: %0d and %0d flushes", exp_flushes[0], exp_flushes[1]);
     if (exp_flushes[0] < 5 || exp_flushes[1] < 5) fail("too few flushes");
 
@@ -1252,7 +1252,7 @@ module tb;
       new_packet(2, 6, 3);
       run_cycles(150);
       if (cfg_out_enable[1]) fail($sformatf("output 1 not disabled at offset %0d", offset));
-      cfg_out_enable[1] = 1'b1;
+      cfg_out_enable[1] <= 1'b1;
       drain(3000);
     end
 
@@ -1262,9 +1262,9 @@ module tb;
     random_packets(150);
     for (int n = 0; n < 12; n++) begin
       run_cycles($urandom_range(20, 200));
-      cfg_out_enable[n%2] = 1'b0;
+      cfg_out_enable[n%2] <= 1'b0;
       run_cycles($urandom_range(1, 60));
-      cfg_out_enable[n%2] = 1'b1;
+      cfg_out_enable[n%2] <= 1'b1;
     end
     drain(40000);
 
