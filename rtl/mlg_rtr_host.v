@@ -301,6 +301,7 @@ module mlg_rtr_host #(
   end
 
   // Input counters: increments registered, in register order
+  integer unit;
   reg [IN*IN_COUNTERS*IN_INC_W-1:0] hst_in_inc_r;
   wire [IN*IN_COUNTERS*DATA_W-1:0] hst_in_cnt_q;
   integer counter;
@@ -309,15 +310,15 @@ module mlg_rtr_host #(
     if (!rst_n) begin
       hst_in_inc_r <= {(IN * IN_COUNTERS * IN_INC_W) {1'b0}};
     end else begin
-      for (fix_index = 0; fix_index < IN; fix_index = fix_index + 1) begin
-        hst_in_inc_r[(fix_index*IN_COUNTERS+RTR_IN_COUNT_PACKETS)*IN_INC_W+:IN_INC_W] <= {
-          {(IN_INC_W - 1) {1'b0}}, ing_count_packet[fix_index]
+      for (unit = 0; unit < IN; unit = unit + 1) begin
+        hst_in_inc_r[(unit*IN_COUNTERS+RTR_IN_COUNT_PACKETS)*IN_INC_W+:IN_INC_W] <= {
+          {(IN_INC_W - 1) {1'b0}}, ing_count_packet[unit]
         };
-        hst_in_inc_r[(fix_index*IN_COUNTERS+RTR_IN_COUNT_WORDS)*IN_INC_W+:IN_INC_W] <=
-            ing_count_words[fix_index*RTR_LENGTH_W+:RTR_LENGTH_W];
+        hst_in_inc_r[(unit*IN_COUNTERS+RTR_IN_COUNT_WORDS)*IN_INC_W+:IN_INC_W] <=
+            ing_count_words[unit*RTR_LENGTH_W+:RTR_LENGTH_W];
         for (counter = 0; counter < RTR_DROP_KINDS; counter = counter + 1) begin
-          hst_in_inc_r[(fix_index*IN_COUNTERS+RTR_IN_COUNT_DROP0+counter)*IN_INC_W+:IN_INC_W] <= {
-            {(IN_INC_W - 1) {1'b0}}, ing_drop[fix_index*RTR_DROP_KINDS+counter]
+          hst_in_inc_r[(unit*IN_COUNTERS+RTR_IN_COUNT_DROP0+counter)*IN_INC_W+:IN_INC_W] <= {
+            {(IN_INC_W - 1) {1'b0}}, ing_drop[unit*RTR_DROP_KINDS+counter]
           };
         end
       end
@@ -347,22 +348,21 @@ module mlg_rtr_host #(
 
   always @(*) begin
     hst_out_inc = {(OUT * OUT_COUNTERS * OUT_INC_W) {1'b0}};
-    for (fix_index = 0; fix_index < OUT; fix_index = fix_index + 1) begin
-      hst_flushed_sum = {2'b00, out_count_flushed[fix_index*PAIR_COUNT_W+:PAIR_COUNT_W]};
+    for (unit = 0; unit < OUT; unit = unit + 1) begin
+      hst_flushed_sum = {2'b00, out_count_flushed[unit*PAIR_COUNT_W+:PAIR_COUNT_W]};
       for (counter = 0; counter < IN; counter = counter + 1) begin
-        hst_flushed_sum = hst_flushed_sum + (que_flushed[counter*OUT+fix_index] ? ONE : 0) +
-            (que_flushed_write[counter*OUT+fix_index] ? ONE : 0);
+        hst_flushed_sum = hst_flushed_sum + (que_flushed[counter*OUT+unit] ? ONE : 0) +
+            (que_flushed_write[counter*OUT+unit] ? ONE : 0);
       end
-      hst_out_inc[(fix_index*OUT_COUNTERS+RTR_OUT_COUNT_PACKETS)*OUT_INC_W+:OUT_INC_W] =
-          out_count_packet[fix_index] ? ONE : 0;
-      hst_out_inc[(fix_index*OUT_COUNTERS+RTR_OUT_COUNT_WORDS)*OUT_INC_W+:OUT_INC_W] =
-          out_count_word[fix_index] ? ONE : 0;
-      hst_out_inc[(fix_index*OUT_COUNTERS+RTR_OUT_COUNT_FLUSHED)*OUT_INC_W+:OUT_INC_W] =
-          hst_flushed_sum;
-      hst_out_inc[(fix_index*OUT_COUNTERS+RTR_OUT_COUNT_POISONED)*OUT_INC_W+:OUT_INC_W] =
-          out_count_poisoned[fix_index] ? ONE : 0;
-      hst_out_inc[(fix_index*OUT_COUNTERS+RTR_OUT_COUNT_FLUSHES)*OUT_INC_W+:OUT_INC_W] =
-          out_count_flush[fix_index] ? ONE : 0;
+      hst_out_inc[(unit*OUT_COUNTERS+RTR_OUT_COUNT_PACKETS)*OUT_INC_W+:OUT_INC_W] =
+          out_count_packet[unit] ? ONE : 0;
+      hst_out_inc[(unit*OUT_COUNTERS+RTR_OUT_COUNT_WORDS)*OUT_INC_W+:OUT_INC_W] =
+          out_count_word[unit] ? ONE : 0;
+      hst_out_inc[(unit*OUT_COUNTERS+RTR_OUT_COUNT_FLUSHED)*OUT_INC_W+:OUT_INC_W] = hst_flushed_sum;
+      hst_out_inc[(unit*OUT_COUNTERS+RTR_OUT_COUNT_POISONED)*OUT_INC_W+:OUT_INC_W] =
+          out_count_poisoned[unit] ? ONE : 0;
+      hst_out_inc[(unit*OUT_COUNTERS+RTR_OUT_COUNT_FLUSHES)*OUT_INC_W+:OUT_INC_W] =
+          out_count_flush[unit] ? ONE : 0;
     end
   end
 
@@ -397,11 +397,11 @@ module mlg_rtr_host #(
   always @(*) begin
     hst_corrected_sum = {ERROR_SUM_W{1'b0}};
     hst_uncorrectable_sum = {ERROR_SUM_W{1'b0}};
-    for (fix_index = 0; fix_index < IN; fix_index = fix_index + 1) begin
+    for (unit = 0; unit < IN; unit = unit + 1) begin
       hst_corrected_sum = hst_corrected_sum +
-          {2'b00, wlk_corrected[fix_index*PAIR_COUNT_W+:PAIR_COUNT_W]};
+          {2'b00, wlk_corrected[unit*PAIR_COUNT_W+:PAIR_COUNT_W]};
       hst_uncorrectable_sum = hst_uncorrectable_sum +
-          {2'b00, que_uncorrectable[fix_index*PAIR_COUNT_W+:PAIR_COUNT_W]};
+          {2'b00, que_uncorrectable[unit*PAIR_COUNT_W+:PAIR_COUNT_W]};
     end
   end
 
@@ -510,18 +510,18 @@ module mlg_rtr_host #(
   always @(*) begin
     hst_in_counter_word  = {DATA_W{1'b0}};
     hst_out_counter_word = {DATA_W{1'b0}};
-    for (fix_index = 0; fix_index < IN; fix_index = fix_index + 1) begin
+    for (unit = 0; unit < IN; unit = unit + 1) begin
       for (counter = 0; counter < IN_COUNTERS; counter = counter + 1) begin
-        if (hst_counter_input == fix_index[1:0] && hst_counter_index == counter[COUNTER_INDEX_W-1:0]) begin
-          hst_in_counter_word = hst_in_cnt_q[(fix_index*IN_COUNTERS+counter)*DATA_W+:DATA_W];
+        if (hst_counter_input == unit[1:0] && hst_counter_index == counter[COUNTER_INDEX_W-1:0]) begin
+          hst_in_counter_word = hst_in_cnt_q[(unit*IN_COUNTERS+counter)*DATA_W+:DATA_W];
         end
       end
     end
-    for (fix_index = 0; fix_index < OUT; fix_index = fix_index + 1) begin
+    for (unit = 0; unit < OUT; unit = unit + 1) begin
       for (counter = 0; counter < OUT_COUNTERS; counter = counter + 1) begin
-        if (hst_counter_output == fix_index[OUT_COUNTER_INDEX_W-1:0] &&
+        if (hst_counter_output == unit[OUT_COUNTER_INDEX_W-1:0] &&
             hst_out_counter_index == counter[OUT_COUNTER_INDEX_W-1:0]) begin
-          hst_out_counter_word = hst_out_cnt_q[(fix_index*OUT_COUNTERS+counter)*DATA_W+:DATA_W];
+          hst_out_counter_word = hst_out_cnt_q[(unit*OUT_COUNTERS+counter)*DATA_W+:DATA_W];
         end
       end
     end
