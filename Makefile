@@ -222,6 +222,7 @@ TEST_DIR := $(BUILD_DIR)/test
 # unknowns, with the modules that do so
 RANDOM_START_tb_cmp_coder := mlg_cmp_coder mlg_cmp_packer
 RANDOM_START_tb_rtr_input := mlg_rtr_ingest mlg_rtr_queue mlg_tmr_copy
+RANDOM_START_tb_rtr_input_small := mlg_rtr_ingest mlg_rtr_queue mlg_tmr_copy
 KNOWN_FAILURES := dv/tests/known_failures.txt
 UNIT_TESTS := $(basename $(notdir $(sort $(wildcard dv/tests/unit/tb_*.sv))))
 TOP_TESTS ?=

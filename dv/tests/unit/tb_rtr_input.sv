@@ -1,15 +1,30 @@
 // Unit test of one router input (ingest and queue) with a ring of its own,
-// against an input model written from the specification
+// against an input model written from the specification. RTR_TB_SMALL
+// selects the small build's one output and 256-word ring.
 module tb;
 
+`ifdef RTR_TB_SMALL
+  localparam OUT = 1;
+  localparam AW = 8;
+  localparam string NAME = "tb_rtr_input_small";
+`else
   localparam OUT = 2;
   localparam AW = 9;
+  localparam string NAME = "tb_rtr_input";
+`endif
   localparam INPUT_INDEX = 2;
   localparam RING_DEPTH = 1 << AW;
   localparam DEPTH = 16;
   localparam MAX_PACKETS = 4000;
   localparam MAX_LEN = 256;
   localparam ROOM_WINDOW = 40;
+  localparam LARGEST_HELD = RING_DEPTH / 128;
+
+  // TMR register widths, for upsets
+  localparam ROUTE_TMR_W = 2 + OUT;
+  localparam RING_TMR_W = 3 * (AW + 1);
+  localparam INDICES_TMR_W = (2 + OUT) * 5;
+  localparam ENTRY_TMR_W = 1 + AW + 9 + OUT + 1 + OUT;
   localparam WATCHDOG_CYCLES = 3000000;
 
   // Drop kinds
@@ -180,7 +195,7 @@ module tb;
 
   task automatic fail(input string reason);
     errors++;
-    if (errors <= 30) $display("tb_rtr_input: cycle %0d: %s", cycle, reason);
+    if (errors <= 30) $display("%s: cycle %0d: %s", NAME, cycle, reason);
   endtask
 
   // SECDED columns: weight-3 values in increasing order, then weight 5
@@ -491,16 +506,31 @@ module tb;
     case (choice)
       0: u_ingest.u_hold.u_copy1.copy_q_r ^= 1'b1;
       1: u_ingest.u_frame.u_copy0.copy_q_r ^= 20'(1 << $urandom_range(0, 19));
-      2: u_ingest.u_route.u_copy2.copy_q_r ^= 4'(1 << $urandom_range(0, 3));
-      3: u_queue.u_ring.u_copy1.copy_q_r ^= 30'(1 << $urandom_range(0, 29));
-      4: u_queue.u_indices.u_copy2.copy_q_r ^= 20'(1 << $urandom_range(0, 19));
+      2: u_ingest.u_route.u_copy2.copy_q_r ^= ROUTE_TMR_W'(1 << $urandom_range(0, ROUTE_TMR_W - 1));
+      3: u_queue.u_ring.u_copy1.copy_q_r ^= RING_TMR_W'(1 << $urandom_range(0, RING_TMR_W - 1));
+      4:
+      u_queue.u_indices.u_copy2.copy_q_r ^= INDICES_TMR_W'(1 << $urandom_range(
+          0, INDICES_TMR_W - 1
+      ));
       5: u_queue.u_reserved.u_copy0.copy_q_r ^= 2'(1 << $urandom_range(0, 1));
       default: begin
         case (entry)
-          0: u_queue.g_write[0].u_entry.u_copy0.copy_q_r ^= 24'(1 << $urandom_range(0, 23));
-          1: u_queue.g_write[5].u_entry.u_copy1.copy_q_r ^= 24'(1 << $urandom_range(0, 23));
-          2: u_queue.g_write[10].u_entry.u_copy2.copy_q_r ^= 24'(1 << $urandom_range(0, 23));
-          default: u_queue.g_write[15].u_entry.u_copy1.copy_q_r ^= 24'(1 << $urandom_range(0, 23));
+          0:
+          u_queue.g_write[0].u_entry.u_copy0.copy_q_r ^= ENTRY_TMR_W'(1 << $urandom_range(
+              0, ENTRY_TMR_W - 1
+          ));
+          1:
+          u_queue.g_write[5].u_entry.u_copy1.copy_q_r ^= ENTRY_TMR_W'(1 << $urandom_range(
+              0, ENTRY_TMR_W - 1
+          ));
+          2:
+          u_queue.g_write[10].u_entry.u_copy2.copy_q_r ^= ENTRY_TMR_W'(1 << $urandom_range(
+              0, ENTRY_TMR_W - 1
+          ));
+          default:
+          u_queue.g_write[15].u_entry.u_copy1.copy_q_r ^= ENTRY_TMR_W'(1 << $urandom_range(
+              0, ENTRY_TMR_W - 1
+          ));
         endcase
       end
     endcase
@@ -577,7 +607,7 @@ module tb;
         int held_entries;
         model_room(loose_room, strict_room, held_entries);
         if (rin_tready && !loose_room) fail("ready without room");
-        if (strict_room) room_run++;
+        if (strict_room && !accepted_now) room_run++;
         else room_run = 0;
         if (room_run > ROOM_WINDOW && !rin_tready) fail("no ready with room");
         if (held_entries == 0 && push_count == good_count && !accepted_now) empty_run++;
@@ -737,7 +767,7 @@ module tb;
     for (int o = 0; o < OUT; o++) take_percent[o] = 100;
     out_closed = '0;
     wait_sent();
-    while ((!que_empty || o_busy[0] || o_busy[1] || que_entry_valid != '0) && guard < 20000) begin
+    while ((!que_empty || o_busy.or() || que_entry_valid != '0) && guard < 20000) begin
       step();
       guard++;
     end
@@ -780,8 +810,8 @@ module tb;
     if (seen_fixes != flips)
       fail($sformatf("%s: %0d TMR fixes, expected %0d", phase, seen_fixes, flips));
     if (cfg_enable && !rin_tready) fail($sformatf("%s: no ready when empty", phase));
-    $display("tb_rtr_input: %s: %0d good packets, %0d taken, %0d flushed, drops %p", phase,
-             good_count, o_taken[0] + o_taken[1], o_flushed[0] + o_flushed[1], exp_drop);
+    $display("%s: %s: %0d good packets, %0d taken, %0d flushed, drops %p", NAME, phase, good_count,
+             o_taken.sum(), o_flushed.sum(), exp_drop);
     flip_percent = flip_setting;
   endtask
 
@@ -807,7 +837,7 @@ module tb;
   always @(posedge clk) begin
     watchdog++;
     if (watchdog > WATCHDOG_CYCLES) begin
-      $display("FAIL tb_rtr_input: watchdog");
+      $display("FAIL %s: watchdog", NAME);
       $fatal(1);
     end
   end
@@ -992,12 +1022,12 @@ module tb;
     if (beats.size() != 0) fail("second short packet not taken after a release");
     drain("short packets");
 
-    // Full ring: four largest packets fit, the fifth waits
+    // Full ring: the ring holds RING_DEPTH / 128 largest packets, the next waits
     hold_outputs();
-    for (int count = 0; count < 5; count++) send_good('h100, 256);
+    for (int count = 0; count <= LARGEST_HELD; count++) send_good('h100, 256);
     run_cycles(2000);
-    if (valid_entries() != 4)
-      fail($sformatf("%0d large packets held, expected 4", valid_entries()));
+    if (valid_entries() != LARGEST_HELD)
+      fail($sformatf("%0d large packets held, expected %0d", valid_entries(), LARGEST_HELD));
     if (beats.size() != 256) fail($sformatf("%0d words left, expected 256", beats.size()));
     drain("full ring");
 
@@ -1025,9 +1055,9 @@ module tb;
       send_good('h300, 2);
       while (beats.size() > 2 + (offset < 0 ? -offset : 0)) step();
       run_cycles(offset > 0 ? offset : 0);
-      out_closed[1] = 1'b1;
+      out_closed[OUT-1] = 1'b1;
       run_cycles(30);
-      out_closed[1] = 1'b0;
+      out_closed[OUT-1] = 1'b0;
       drain("close offset");
     end
 
@@ -1044,8 +1074,7 @@ module tb;
     gap_percent = 20;
     done_delay_max = 20;
     for (int round = 0; round < 40; round++) begin
-      take_percent[0] = $urandom_range(5, 100);
-      take_percent[1] = $urandom_range(5, 100);
+      for (int o = 0; o < OUT; o++) take_percent[o] = $urandom_range(5, 100);
       repeat (40) begin
         automatic int kind = $urandom_range(1, 100);
         automatic int apid = (($urandom_range(0, 2) + 1) << 8) + $urandom_range(0, 15);
@@ -1088,14 +1117,14 @@ module tb;
     for (int kind = 0; kind < KINDS; kind++) begin
       if (exp_drop[kind] == 0) fail($sformatf("no drop of kind %0d", kind));
     end
-    if (flips < 100 || exp_uncorrectable < 20 || o_flushed[0] + o_flushed[1] < 20)
+    if (flips < 100 || exp_uncorrectable < 20 || o_flushed.sum() < 20)
       fail($sformatf(
            "too few events: %0d flips, %0d poisoned, %0d flushed",
            flips,
            exp_uncorrectable,
-           o_flushed[0] + o_flushed[1]
+           o_flushed.sum()
            ));
-    $display("tb_rtr_input: %0d TMR flips, %0d packets poisoned", flips, exp_uncorrectable);
+    $display("%s: %0d TMR flips, %0d packets poisoned", NAME, flips, exp_uncorrectable);
 
     // Reset in the middle of a packet, then traffic from a clean start
     send_good('h300, 200);
@@ -1137,13 +1166,14 @@ module tb;
     send_good('h100 + ($urandom_range(0, 2) << 8), $urandom_range(2, 40));
     drain("after reset");
 
-    if (o_taken[0] < 300 || o_taken[1] < 300)
-      fail($sformatf("too few packets taken: %0d and %0d", o_taken[0], o_taken[1]));
+    for (int o = 0; o < OUT; o++) begin
+      if (o_taken[o] < 300) fail($sformatf("output %0d took only %0d packets", o, o_taken[o]));
+    end
     if (errors == 0) begin
-      $display("PASS tb_rtr_input");
+      $display("PASS %s", NAME);
       $finish;
     end else begin
-      $display("FAIL tb_rtr_input: %0d errors", errors);
+      $display("FAIL %s: %0d errors", NAME, errors);
       $fatal(1);
     end
   end
