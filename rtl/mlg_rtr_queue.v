@@ -235,7 +235,6 @@ module mlg_rtr_queue #(
   // until it takes it, and passes over any other valid entry. While closed
   // it passes over every valid entry and marks it done.
   wire [OUT-1:0] que_sweep;
-  wire [OUT-1:0] que_passed;
   wire [OUT-1:0] que_flushed_now;
 
   generate
@@ -252,7 +251,6 @@ module mlg_rtr_queue #(
       assign que_sweep[out] = que_present & out_closed[out];
       assign que_send_d[out*QPTR_W+:QPTR_W] = que_send_ptr +
           {{(QPTR_W - 1) {1'b0}}, que_advance[out]};
-      assign que_passed[out] = (que_send_ptr != que_head);
 
       // An entry written while the output was closed was counted then
       assign que_flushed_now[out] = que_sweep[out] & que_for_out & ~que_done_out;
@@ -270,7 +268,10 @@ module mlg_rtr_queue #(
   wire que_head_present = (que_head != que_tail) & que_valid[que_head_index_now];
   wire [LEN_W-1:0] que_head_words = que_length[que_head_index_now*LEN_W+:LEN_W];
 
-  assign que_release = que_head_present & (&que_done[que_head_index_now*OUT+:OUT]) & (&que_passed);
+  // A send pointer that sits on the head passes it at the same edge as the
+  // release, because an entry done for an output is one that the output has
+  // taken or passes over at once.
+  assign que_release = que_head_present & (&que_done[que_head_index_now*OUT+:OUT]);
   assign que_release_words = {{(PTR_W - LEN_W + 1) {1'b0}}, que_head_words[LEN_W-1:1]} +
       {{(PTR_W - 1) {1'b0}}, que_head_words[0]};
 
