@@ -1,10 +1,9 @@
-// Packet queue of one router input: its ring pointers, the room for the next
-// packet and 16 entries, each with one done bit per output. Entries are
-// written in arrival order and released in that order once every output has
-// passed and finished the head. Each output walks its own send pointer over
-// the entries, stopping at the ones it has to send and passing over the rest,
-// and marks every entry it passes while closed as done. Ring and queue
-// pointers carry a wrap bit, and all control state is TMR.
+// Packet queue of one router input: ring pointers, room for the next packet
+// and 16 entries with one done bit per output. Entries are written in arrival
+// order and released in that order once every output is done with the head.
+// Each output has its own send pointer, which stops at the entries it has to
+// send, passes over the rest and marks every entry it passes while the output
+// is closed as done. Pointers carry a wrap bit, and all control state is TMR.
 module mlg_rtr_queue #(
     parameter RTR_OUTPUTS = 2,
     parameter RTR_RING_ADDR_W = 9
