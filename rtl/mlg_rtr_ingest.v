@@ -28,9 +28,7 @@ module mlg_rtr_ingest #(
     cfg_route_dest,
     que_room,
     que_wr_addr,
-    ing_reserve,
-    ing_unreserve_drop,
-    ing_unreserve_end,
+    ing_reserved,
     ing_push,
     ing_push_length,
     ing_push_dest,
@@ -74,9 +72,7 @@ module mlg_rtr_ingest #(
   // Queue
   input wire que_room;
   input wire [AW-1:0] que_wr_addr;
-  output wire ing_reserve;
-  output wire ing_unreserve_drop;
-  output wire ing_unreserve_end;
+  output wire [1:0] ing_reserved;
   output wire ing_push;
   output wire [LEN_W-1:0] ing_push_length;
   output wire [OUT-1:0] ing_push_dest;
@@ -167,33 +163,28 @@ module mlg_rtr_ingest #(
       .tmr_fix    (ing_fix[FIX_HOLD])
   );
 
-  // A reservation that ends at a tlast goes back with the packet's end, so
-  // a good packet's entry is pushed in the same cycle. One that a drop left
-  // behind goes back at once.
-  assign ing_reserve = ~ing_hold_q & ing_live_start;
-  assign ing_unreserve_drop = ing_hold_q & ~ing_hold_d & ~ing_live_last;
 
   // Word register
   reg ing_valid_s1;
   reg [RTR_WORD_W-1:0] ing_data_s1;
   reg ing_user_s1;
   reg ing_last_s1;
-  reg ing_unreserve_s1;
+  reg ing_held_end_s1;
   reg ing_enable_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ing_valid_s1     <= 1'b0;
-      ing_user_s1      <= 1'b0;
-      ing_last_s1      <= 1'b0;
-      ing_unreserve_s1 <= 1'b0;
-      ing_enable_s1    <= 1'b0;
+      ing_valid_s1    <= 1'b0;
+      ing_user_s1     <= 1'b0;
+      ing_last_s1     <= 1'b0;
+      ing_held_end_s1 <= 1'b0;
+      ing_enable_s1   <= 1'b0;
     end else begin
-      ing_valid_s1     <= ing_live;
-      ing_user_s1      <= ing_live & rin_tuser;
-      ing_last_s1      <= ing_live_last;
-      ing_unreserve_s1 <= ing_hold_q & ing_live_last;
-      ing_enable_s1    <= cfg_enable;
+      ing_valid_s1    <= ing_live;
+      ing_user_s1     <= ing_live & rin_tuser;
+      ing_last_s1     <= ing_live_last;
+      ing_held_end_s1 <= ing_hold_q & ing_live_last;
+      ing_enable_s1   <= cfg_enable;
     end
   end
 
@@ -430,7 +421,7 @@ module mlg_rtr_ingest #(
   reg ing_good_end_s2;
   reg [LEN_W-1:0] ing_length_s2;
   reg [RTR_DROP_KINDS-1:0] ing_framing_drop_s2;
-  reg ing_unreserve_s2;
+  reg ing_held_end_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -438,13 +429,13 @@ module mlg_rtr_ingest #(
       ing_good_end_s2     <= 1'b0;
       ing_framing_drop_s2 <= {RTR_DROP_KINDS{1'b0}};
       ing_route_check_s2  <= 1'b0;
-      ing_unreserve_s2    <= 1'b0;
+      ing_held_end_s2     <= 1'b0;
     end else begin
       ing_wr_s2           <= ing_write_now;
       ing_good_end_s2     <= ing_good_end;
       ing_framing_drop_s2 <= ing_framing_drop;
       ing_route_check_s2  <= ing_route_check;
-      ing_unreserve_s2    <= ing_unreserve_s1;
+      ing_held_end_s2     <= ing_held_end_s1;
     end
   end
 
@@ -472,14 +463,18 @@ module mlg_rtr_ingest #(
 
   wire ing_push_now = ing_good_end_s2 & ~ing_route_bad;
 
-  assign ing_unreserve_end = ing_unreserve_s2;
-  assign ing_push          = ing_push_now;
-  assign ing_push_length   = ing_length_s2;
-  assign ing_push_dest     = ing_route_dest_q;
-  assign ing_rewind        = |ing_drop_now;
-  assign ing_wr_en         = ing_wr_s2;
-  assign ing_wr_addr       = que_wr_addr;
-  assign ing_wr_data       = ing_wr_data_s2;
+  assign ing_push        = ing_push_now;
+  assign ing_push_length = ing_length_s2;
+  assign ing_push_dest   = ing_route_dest_q;
+  assign ing_rewind      = |ing_drop_now;
+  assign ing_wr_en       = ing_wr_s2;
+  assign ing_wr_addr     = que_wr_addr;
+  assign ing_wr_data     = ing_wr_data_s2;
+
+  // Reservations: the open packet's, and that of a packet whose tlast is on
+  // its way to the queue. The count is rebuilt from these every cycle, so an
+  // upset in the pipeline cannot leak a queue entry for good.
+  assign ing_reserved    = {1'b0, ing_hold_q} + {1'b0, ing_held_end_s1} + {1'b0, ing_held_end_s2};
 
   // Counter pulses
   wire [FIX_COUNT_W-1:0] ing_fix_count;

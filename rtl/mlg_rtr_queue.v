@@ -11,9 +11,7 @@ module mlg_rtr_queue #(
     clk,
     rst_n,
     cfg_max_words,
-    ing_reserve,
-    ing_unreserve_drop,
-    ing_unreserve_end,
+    ing_reserved,
     ing_push,
     ing_push_length,
     ing_push_dest,
@@ -75,8 +73,7 @@ module mlg_rtr_queue #(
   // TMR registers
   localparam FIX_RING = 0;
   localparam FIX_INDICES = 1;
-  localparam FIX_RESERVED = 2;
-  localparam FIX_ENTRY0 = 3;
+  localparam FIX_ENTRY0 = 2;
   localparam FIXES = FIX_ENTRY0 + DEPTH;
 
   input wire clk;
@@ -84,9 +81,7 @@ module mlg_rtr_queue #(
   input wire [LEN_W-1:0] cfg_max_words;
 
   // Ingest
-  input wire ing_reserve;
-  input wire ing_unreserve_drop;
-  input wire ing_unreserve_end;
+  input wire [RESERVED_W-1:0] ing_reserved;
   input wire ing_push;
   input wire [LEN_W-1:0] ing_push_length;
   input wire [OUT-1:0] ing_push_dest;
@@ -188,24 +183,6 @@ module mlg_rtr_queue #(
       .tmr_wr_data({que_send_d, que_head_d, que_tail_d}),
       .tmr_q      (que_indices_q),
       .tmr_fix    (que_fix[FIX_INDICES])
-  );
-
-  // Reserved entries
-  wire [RESERVED_W-1:0] que_reserved_q;
-  wire [RESERVED_W-1:0] que_reserved_d = que_reserved_q +
-      {{(RESERVED_W - 1) {1'b0}}, ing_reserve} - {{(RESERVED_W - 1) {1'b0}}, ing_unreserve_drop} -
-      {{(RESERVED_W - 1) {1'b0}}, ing_unreserve_end};
-
-  mlg_tmr_reg #(
-      .WIDTH      (RESERVED_W),
-      .RESET_VALUE({RESERVED_W{1'b0}})
-  ) u_reserved (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .tmr_wr_en  (1'b1),
-      .tmr_wr_data(que_reserved_d),
-      .tmr_q      (que_reserved_q),
-      .tmr_fix    (que_fix[FIX_RESERVED])
   );
 
   // Entry fields as flat vectors
@@ -358,7 +335,7 @@ module mlg_rtr_queue #(
   end
 
   always @(*) begin
-    case (que_reserved_q)
+    case (ing_reserved)
       2'd0: que_limit = que_limit_r[0];
       2'd1: que_limit = que_limit_r[1];
       default: que_limit = que_limit_r[2];
@@ -367,7 +344,7 @@ module mlg_rtr_queue #(
 
   // A negative limit has its top bit set and fails the compare below
   wire [QPTR_W-1:0] que_valid_count = que_tail - que_head;
-  wire [COUNT_W:0] que_held = {1'b0, que_valid_count} + {{(COUNT_W - 1) {1'b0}}, que_reserved_q};
+  wire [COUNT_W:0] que_held = {1'b0, que_valid_count} + {{(COUNT_W - 1) {1'b0}}, ing_reserved};
   wire [LIMIT_W-1:0] que_committed = {1'b0, que_start_ptr - que_release_ptr};
   wire que_room_now = (que_held < DEPTH) & ~que_limit[LIMIT_W-1] & (que_committed <= que_limit);
 
@@ -430,6 +407,6 @@ module mlg_rtr_queue #(
   assign que_entry_length = que_length;
   assign que_release_index = que_head_index_now;
   assign que_tail_index = que_tail_index_now;
-  assign que_empty = (que_valid_count == {QPTR_W{1'b0}}) & (que_reserved_q == {RESERVED_W{1'b0}});
+  assign que_empty = (que_valid_count == {QPTR_W{1'b0}}) & (ing_reserved == {RESERVED_W{1'b0}});
 
 endmodule

@@ -8,9 +8,6 @@ module mlg_rtr_queue_chk #(
     input logic                clk,
     input logic                rst_n,
     input logic [   LEN_W-1:0] cfg_max_words,
-    input logic                ing_reserve,
-    input logic                ing_unreserve_drop,
-    input logic                ing_unreserve_end,
     input logic                ing_push,
     input logic                ing_wr_en,
     input logic [        AW:0] que_wr_ptr,
@@ -19,7 +16,7 @@ module mlg_rtr_queue_chk #(
     input logic [         4:0] que_tail,
     input logic [         4:0] que_head,
     input logic [   OUT*5-1:0] que_send,
-    input logic [         1:0] que_reserved_q,
+    input logic [         1:0] ing_reserved,
     input logic [        15:0] que_valid,
     input logic [  16*OUT-1:0] que_done,
     input logic [16*LEN_W-1:0] que_length,
@@ -60,14 +57,9 @@ module mlg_rtr_queue_chk #(
 
   // Places: valid and reserved entries never exceed the queue
   a_places :
-  assert property (6'(valid_count) + 6'(que_reserved_q) <= 6'(DEPTH));
-  a_reserved_bound :
-  assert property (que_reserved_q <= 2'd2);
-  a_unreserve_held :
-  assert property (ing_unreserve_drop || ing_unreserve_end |->
-                   que_reserved_q >= 2'(ing_unreserve_drop) + 2'(ing_unreserve_end));
+  assert property (6'(valid_count) + 6'(ing_reserved) <= 6'(DEPTH));
   a_room_entry :
-  assert property (que_room |-> $past(6'(valid_count) + 6'(que_reserved_q)) < 6'(DEPTH));
+  assert property (que_room |-> $past(6'(valid_count) + 6'(ing_reserved)) < 6'(DEPTH));
 
   // Ring: the open packet stays inside its reservation and never reaches
   // the words of a valid entry
@@ -111,7 +103,7 @@ module mlg_rtr_queue_chk #(
   a_uncorrectable_bound :
   assert property (que_uncorrectable <= 2'(OUT + 1));
   a_known :
-  assert property (!$isunknown({que_room, que_release, que_head_valid, ing_push, ing_reserve}));
+  assert property (!$isunknown({que_room, que_release, que_head_valid, ing_push, ing_reserved}));
 
   c_full :
   cover property (valid_count == 5'(DEPTH));
@@ -123,29 +115,26 @@ bind mlg_rtr_queue mlg_rtr_queue_chk #(
     .AW   (RTR_RING_ADDR_W),
     .LEN_W(RTR_LENGTH_W)
 ) u_queue_chk (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .cfg_max_words     (cfg_max_words),
-    .ing_reserve       (ing_reserve),
-    .ing_unreserve_drop(ing_unreserve_drop),
-    .ing_unreserve_end (ing_unreserve_end),
-    .ing_push          (ing_push),
-    .ing_wr_en         (ing_wr_en),
-    .que_wr_ptr        (que_wr_ptr),
-    .que_start_ptr     (que_start_ptr),
-    .que_release_ptr   (que_release_ptr),
-    .que_tail          (que_tail),
-    .que_head          (que_head),
-    .que_send          (que_send),
-    .que_reserved_q    (que_reserved_q),
-    .que_valid         (que_valid),
-    .que_done          (que_done),
-    .que_length        (que_length),
-    .que_release       (que_release),
-    .que_advance       (que_advance),
-    .que_head_valid    (que_head_valid),
-    .sch_take          (sch_take),
-    .out_closed        (out_closed),
-    .que_uncorrectable (que_uncorrectable),
-    .que_room          (que_room)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .cfg_max_words    (cfg_max_words),
+    .ing_push         (ing_push),
+    .ing_wr_en        (ing_wr_en),
+    .que_wr_ptr       (que_wr_ptr),
+    .que_start_ptr    (que_start_ptr),
+    .que_release_ptr  (que_release_ptr),
+    .que_tail         (que_tail),
+    .que_head         (que_head),
+    .que_send         (que_send),
+    .ing_reserved     (ing_reserved),
+    .que_valid        (que_valid),
+    .que_done         (que_done),
+    .que_length       (que_length),
+    .que_release      (que_release),
+    .que_advance      (que_advance),
+    .que_head_valid   (que_head_valid),
+    .sch_take         (sch_take),
+    .out_closed       (out_closed),
+    .que_uncorrectable(que_uncorrectable),
+    .que_room         (que_room)
 );

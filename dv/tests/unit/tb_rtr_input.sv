@@ -71,9 +71,7 @@ module tb;
   // Between the units
   wire que_room;
   wire [AW-1:0] que_wr_addr;
-  wire ing_reserve;
-  wire ing_unreserve_drop;
-  wire ing_unreserve_end;
+  wire [1:0] ing_reserved;
   wire ing_push;
   wire [8:0] ing_push_length;
   wire [OUT-1:0] ing_push_dest;
@@ -108,79 +106,75 @@ module tb;
       .RTR_RING_ADDR_W(AW),
       .INPUT_INDEX    (INPUT_INDEX)
   ) u_ingest (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .rin_tdata         (rin_tdata),
-      .rin_tuser         (rin_tuser),
-      .rin_tlast         (rin_tlast),
-      .rin_tvalid        (rin_tvalid),
-      .rin_tready        (rin_tready),
-      .cfg_enable        (cfg_enable),
-      .cfg_max_words     (cfg_max_words),
-      .cfg_default_route (cfg_default_route),
-      .cfg_route_valid   (cfg_route_valid),
-      .cfg_route_apid    (cfg_route_apid),
-      .cfg_route_mask    (cfg_route_mask),
-      .cfg_route_inputs  (cfg_route_inputs),
-      .cfg_route_dest    (cfg_route_dest),
-      .que_room          (que_room),
-      .que_wr_addr       (que_wr_addr),
-      .ing_reserve       (ing_reserve),
-      .ing_unreserve_drop(ing_unreserve_drop),
-      .ing_unreserve_end (ing_unreserve_end),
-      .ing_push          (ing_push),
-      .ing_push_length   (ing_push_length),
-      .ing_push_dest     (ing_push_dest),
-      .ing_rewind        (ing_rewind),
-      .ing_wr_en         (ing_wr_en),
-      .ing_wr_addr       (ing_wr_addr),
-      .ing_wr_data       (ing_wr_data),
-      .ing_count_packet  (ing_count_packet),
-      .ing_count_words   (ing_count_words),
-      .ing_drop          (ing_drop),
-      .ing_tmr_fixes     (ing_tmr_fixes)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .rin_tdata        (rin_tdata),
+      .rin_tuser        (rin_tuser),
+      .rin_tlast        (rin_tlast),
+      .rin_tvalid       (rin_tvalid),
+      .rin_tready       (rin_tready),
+      .cfg_enable       (cfg_enable),
+      .cfg_max_words    (cfg_max_words),
+      .cfg_default_route(cfg_default_route),
+      .cfg_route_valid  (cfg_route_valid),
+      .cfg_route_apid   (cfg_route_apid),
+      .cfg_route_mask   (cfg_route_mask),
+      .cfg_route_inputs (cfg_route_inputs),
+      .cfg_route_dest   (cfg_route_dest),
+      .que_room         (que_room),
+      .que_wr_addr      (que_wr_addr),
+      .ing_reserved     (ing_reserved),
+      .ing_push         (ing_push),
+      .ing_push_length  (ing_push_length),
+      .ing_push_dest    (ing_push_dest),
+      .ing_rewind       (ing_rewind),
+      .ing_wr_en        (ing_wr_en),
+      .ing_wr_addr      (ing_wr_addr),
+      .ing_wr_data      (ing_wr_data),
+      .ing_count_packet (ing_count_packet),
+      .ing_count_words  (ing_count_words),
+      .ing_drop         (ing_drop),
+      .ing_tmr_fixes    (ing_tmr_fixes)
   );
 
   mlg_rtr_queue #(
       .RTR_OUTPUTS    (OUT),
       .RTR_RING_ADDR_W(AW)
   ) u_queue (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .cfg_max_words     (cfg_max_words),
-      .ing_reserve       (ing_reserve),
-      .ing_unreserve_drop(ing_unreserve_drop),
-      .ing_unreserve_end (ing_unreserve_end),
-      .ing_push          (ing_push),
-      .ing_push_length   (ing_push_length),
-      .ing_push_dest     (ing_push_dest),
-      .ing_rewind        (ing_rewind),
-      .ing_wr_en         (ing_wr_en),
-      .que_room          (que_room),
-      .que_wr_addr       (que_wr_addr),
-      .sch_take          (sch_take),
-      .out_done          (out_done),
-      .out_done_index    (out_done_index),
-      .out_closed        (out_closed),
-      .out_poison_set    (out_poison_set),
-      .out_poison_index  (out_poison_index),
-      .wlk_poison_set    (wlk_poison_set),
-      .wlk_poison_index  (wlk_poison_index),
-      .que_head_valid    (que_head_valid),
-      .que_head_index    (que_head_index),
-      .que_head_start    (que_head_start),
-      .que_head_length   (que_head_length),
-      .que_head_poisoned (que_head_poisoned),
-      .que_flushed       (que_flushed),
-      .que_flushed_write (que_flushed_write),
-      .que_uncorrectable (que_uncorrectable),
-      .que_entry_valid   (que_entry_valid),
-      .que_entry_start   (que_entry_start),
-      .que_entry_length  (que_entry_length),
-      .que_release_index (que_release_index),
-      .que_tail_index    (que_tail_index),
-      .que_empty         (que_empty),
-      .que_tmr_fixes     (que_tmr_fixes)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg_max_words    (cfg_max_words),
+      .ing_reserved     (ing_reserved),
+      .ing_push         (ing_push),
+      .ing_push_length  (ing_push_length),
+      .ing_push_dest    (ing_push_dest),
+      .ing_rewind       (ing_rewind),
+      .ing_wr_en        (ing_wr_en),
+      .que_room         (que_room),
+      .que_wr_addr      (que_wr_addr),
+      .sch_take         (sch_take),
+      .out_done         (out_done),
+      .out_done_index   (out_done_index),
+      .out_closed       (out_closed),
+      .out_poison_set   (out_poison_set),
+      .out_poison_index (out_poison_index),
+      .wlk_poison_set   (wlk_poison_set),
+      .wlk_poison_index (wlk_poison_index),
+      .que_head_valid   (que_head_valid),
+      .que_head_index   (que_head_index),
+      .que_head_start   (que_head_start),
+      .que_head_length  (que_head_length),
+      .que_head_poisoned(que_head_poisoned),
+      .que_flushed      (que_flushed),
+      .que_flushed_write(que_flushed_write),
+      .que_uncorrectable(que_uncorrectable),
+      .que_entry_valid  (que_entry_valid),
+      .que_entry_start  (que_entry_start),
+      .que_entry_length (que_entry_length),
+      .que_release_index(que_release_index),
+      .que_tail_index   (que_tail_index),
+      .que_empty        (que_empty),
+      .que_tmr_fixes    (que_tmr_fixes)
   );
 
   // Ring, written on port A only
@@ -512,7 +506,10 @@ module tb;
       u_queue.u_indices.u_copy2.copy_q_r ^= INDICES_TMR_W'(1 << $urandom_range(
           0, INDICES_TMR_W - 1
       ));
-      5: u_queue.u_reserved.u_copy0.copy_q_r ^= 2'(1 << $urandom_range(0, 1));
+      5:
+      u_queue.g_write[7].u_entry.u_copy0.copy_q_r ^= ENTRY_TMR_W'(1 << $urandom_range(
+          0, ENTRY_TMR_W - 1
+      ));
       default: begin
         case (entry)
           0:
