@@ -104,11 +104,15 @@ module mlg_rtr_ingest #(
 
   localparam FRAME_W = STATE_W + 2 * LEN_W;
   localparam ROUTE_W = VERDICT_W + OUT;
-  localparam FIXES = 3;
+  localparam STAGE1_W = 5;
+  localparam STAGE2_W = 5 + RTR_DROP_KINDS;
+  localparam FIXES = 5;
   localparam FIX_HOLD = 0;
   localparam FIX_FRAME = 1;
   localparam FIX_ROUTE = 2;
-  localparam FIX_COUNT_W = 2;
+  localparam FIX_STAGE1 = 3;
+  localparam FIX_STAGE2 = 4;
+  localparam FIX_COUNT_W = 3;
   localparam [LEN_W-1:0] ONE_WORD = 1;
   localparam [LEN_W-1:0] TWO_WORDS = 2;
 
@@ -164,29 +168,29 @@ module mlg_rtr_ingest #(
   );
 
 
-  // Word register
-  reg ing_valid_s1;
+  // Word register. Its control bits and those of the next stage are TMR,
+  // because a flipped valid or end bit would frame or push a packet.
+  wire [STAGE1_W-1:0] ing_stage1_q;
+  wire ing_valid_s1 = ing_stage1_q[4];
+  wire ing_user_s1 = ing_stage1_q[3];
+  wire ing_last_s1 = ing_stage1_q[2];
+  wire ing_held_end_s1 = ing_stage1_q[1];
+  wire ing_enable_s1 = ing_stage1_q[0];
   reg [RTR_WORD_W-1:0] ing_data_s1;
-  reg ing_user_s1;
-  reg ing_last_s1;
-  reg ing_held_end_s1;
-  reg ing_enable_s1;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ing_valid_s1    <= 1'b0;
-      ing_user_s1     <= 1'b0;
-      ing_last_s1     <= 1'b0;
-      ing_held_end_s1 <= 1'b0;
-      ing_enable_s1   <= 1'b0;
-    end else begin
-      ing_valid_s1    <= ing_live;
-      ing_user_s1     <= ing_live & rin_tuser;
-      ing_last_s1     <= ing_live_last;
-      ing_held_end_s1 <= ing_hold_q & ing_live_last;
-      ing_enable_s1   <= cfg_enable;
-    end
-  end
+  mlg_tmr_reg #(
+      .WIDTH      (STAGE1_W),
+      .RESET_VALUE({STAGE1_W{1'b0}})
+  ) u_stage1 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tmr_wr_en(1'b1),
+      .tmr_wr_data({
+        ing_live, ing_live & rin_tuser, ing_live_last, ing_hold_q & ing_live_last, cfg_enable
+      }),
+      .tmr_q(ing_stage1_q),
+      .tmr_fix(ing_fix[FIX_STAGE1])
+  );
 
   always @(posedge clk) begin
     if (ing_live) begin
@@ -209,11 +213,19 @@ module mlg_rtr_ingest #(
       (|ing_length_quarter[RTR_DATA_LENGTH_W-3:LEN_W]) |
       (ing_header_length > {1'b0, cfg_max_words});
 
+  // Control bits of the second stage
+  wire [STAGE2_W-1:0] ing_stage2_q;
+  wire ing_route_load_s2 = ing_stage2_q[RTR_DROP_KINDS+4];
+  wire ing_wr_s2 = ing_stage2_q[RTR_DROP_KINDS+3];
+  wire ing_good_end_s2 = ing_stage2_q[RTR_DROP_KINDS+2];
+  wire ing_route_check_s2 = ing_stage2_q[RTR_DROP_KINDS+1];
+  wire ing_held_end_s2 = ing_stage2_q[RTR_DROP_KINDS];
+  wire [RTR_DROP_KINDS-1:0] ing_framing_drop_s2 = ing_stage2_q[RTR_DROP_KINDS-1:0];
+
   // Route verdict of the open packet, known one cycle after its word 1
   wire [ROUTE_W-1:0] ing_route_q;
   wire [VERDICT_W-1:0] ing_verdict_q = ing_route_q[ROUTE_W-1-:VERDICT_W];
   wire [OUT-1:0] ing_route_dest_q = ing_route_q[OUT-1:0];
-  reg ing_route_check_s2;
   wire ing_route_bad = ing_route_check_s2 & (ing_verdict_q != VERDICT_ROUTED);
 
   // A packet that fails its route at word 1 is already discarding
@@ -348,19 +360,10 @@ module mlg_rtr_ingest #(
     end
   endgenerate
 
-  reg ing_route_load_s2;
   reg [RTR_ROUTES-1:0] ing_match_s2;
   reg [RTR_ROUTES-1:0] ing_permit_s2;
   reg [RTR_ROUTES*OUT-1:0] ing_dest_s2;
   reg [OUT-1:0] ing_default_s2;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ing_route_load_s2 <= 1'b0;
-    end else begin
-      ing_route_load_s2 <= ing_route_load_now;
-    end
-  end
 
   always @(posedge clk) begin
     if (ing_route_load_now) begin
@@ -416,28 +419,27 @@ module mlg_rtr_ingest #(
   );
 
   // Ring write and packet end
-  reg ing_wr_s2;
   reg [RTR_RING_W-1:0] ing_wr_data_s2;
-  reg ing_good_end_s2;
   reg [LEN_W-1:0] ing_length_s2;
-  reg [RTR_DROP_KINDS-1:0] ing_framing_drop_s2;
-  reg ing_held_end_s2;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ing_wr_s2           <= 1'b0;
-      ing_good_end_s2     <= 1'b0;
-      ing_framing_drop_s2 <= {RTR_DROP_KINDS{1'b0}};
-      ing_route_check_s2  <= 1'b0;
-      ing_held_end_s2     <= 1'b0;
-    end else begin
-      ing_wr_s2           <= ing_write_now;
-      ing_good_end_s2     <= ing_good_end;
-      ing_framing_drop_s2 <= ing_framing_drop;
-      ing_route_check_s2  <= ing_route_check;
-      ing_held_end_s2     <= ing_held_end_s1;
-    end
-  end
+  mlg_tmr_reg #(
+      .WIDTH      (STAGE2_W),
+      .RESET_VALUE({STAGE2_W{1'b0}})
+  ) u_stage2 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tmr_wr_en(1'b1),
+      .tmr_wr_data({
+        ing_route_load_now,
+        ing_write_now,
+        ing_good_end,
+        ing_route_check,
+        ing_held_end_s1,
+        ing_framing_drop
+      }),
+      .tmr_q(ing_stage2_q),
+      .tmr_fix(ing_fix[FIX_STAGE2])
+  );
 
   always @(posedge clk) begin
     if (ing_write_now) begin
