@@ -495,41 +495,19 @@ module tb;
   int flip_percent = 0;
 
   task automatic flip_copy();
-    int choice = $urandom_range(0, 6);
-    int entry = $urandom_range(0, 3);
+    int position = $urandom_range(0, 1023);
+    int choice = $urandom_range(0, 9);
     case (choice)
       0: u_ingest.u_hold.u_copy1.copy_q_r ^= 1'b1;
-      1: u_ingest.u_frame.u_copy0.copy_q_r ^= 20'(1 << $urandom_range(0, 19));
-      2: u_ingest.u_route.u_copy2.copy_q_r ^= ROUTE_TMR_W'(1 << $urandom_range(0, ROUTE_TMR_W - 1));
-      3: u_queue.u_ring.u_copy1.copy_q_r ^= RING_TMR_W'(1 << $urandom_range(0, RING_TMR_W - 1));
-      4:
-      u_queue.u_indices.u_copy2.copy_q_r ^= INDICES_TMR_W'(1 << $urandom_range(
-          0, INDICES_TMR_W - 1
-      ));
-      5:
-      u_queue.g_write[7].u_entry.u_copy0.copy_q_r ^= ENTRY_TMR_W'(1 << $urandom_range(
-          0, ENTRY_TMR_W - 1
-      ));
-      default: begin
-        case (entry)
-          0:
-          u_queue.g_write[0].u_entry.u_copy0.copy_q_r ^= ENTRY_TMR_W'(1 << $urandom_range(
-              0, ENTRY_TMR_W - 1
-          ));
-          1:
-          u_queue.g_write[5].u_entry.u_copy1.copy_q_r ^= ENTRY_TMR_W'(1 << $urandom_range(
-              0, ENTRY_TMR_W - 1
-          ));
-          2:
-          u_queue.g_write[10].u_entry.u_copy2.copy_q_r ^= ENTRY_TMR_W'(1 << $urandom_range(
-              0, ENTRY_TMR_W - 1
-          ));
-          default:
-          u_queue.g_write[15].u_entry.u_copy1.copy_q_r ^= ENTRY_TMR_W'(1 << $urandom_range(
-              0, ENTRY_TMR_W - 1
-          ));
-        endcase
-      end
+      1: u_ingest.u_frame.u_copy0.copy_q_r[position%20] ^= 1'b1;
+      2: u_ingest.u_route.u_copy2.copy_q_r[position%ROUTE_TMR_W] ^= 1'b1;
+      3: u_ingest.u_stage1.u_copy2.copy_q_r[position%5] ^= 1'b1;
+      4: u_ingest.u_stage2.u_copy1.copy_q_r[position%15] ^= 1'b1;
+      5: u_queue.u_ring.u_copy1.copy_q_r[position%RING_TMR_W] ^= 1'b1;
+      6: u_queue.u_indices.u_copy2.copy_q_r[position%INDICES_TMR_W] ^= 1'b1;
+      7: u_queue.g_write[0].u_entry.u_copy0.copy_q_r[position%ENTRY_TMR_W] ^= 1'b1;
+      8: u_queue.g_write[7].u_entry.u_copy1.copy_q_r[position%ENTRY_TMR_W] ^= 1'b1;
+      default: u_queue.g_write[15].u_entry.u_copy2.copy_q_r[position%ENTRY_TMR_W] ^= 1'b1;
     endcase
     flips++;
   endtask
