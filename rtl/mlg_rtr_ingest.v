@@ -167,7 +167,6 @@ module mlg_rtr_ingest #(
       .tmr_fix    (ing_fix[FIX_HOLD])
   );
 
-
   // Word register. Its control bits and those of the next stage are TMR,
   // because a flipped valid or end bit would frame or push a packet.
   wire [STAGE1_W-1:0] ing_stage1_q;
