@@ -21,6 +21,7 @@ module mlg_rtr_output #(
     sch_next_length,
     sch_next_poisoned,
     out_next_take,
+    que_entry_poisoned,
     out_rd_en,
     out_rd_addr,
     ring_rd_data,
@@ -95,6 +96,7 @@ module mlg_rtr_output #(
   input wire [LENGTH_W-1:0] sch_next_length;
   input wire sch_next_poisoned;
   output wire out_next_take;
+  input wire [RTR_INPUTS*RTR_QUEUE_DEPTH-1:0] que_entry_poisoned;
   output wire [RTR_INPUTS-1:0] out_rd_en;
   output wire [ADDR_W-1:0] out_rd_addr;
   input wire [RTR_INPUTS*RING_W-1:0] ring_rd_data;
@@ -389,12 +391,34 @@ module mlg_rtr_output #(
   wire out_pop_front = out_retire | out_abandon_front;
   wire out_abandon_choice = out_closed & sch_next_valid & ~out_pop_front;
 
-  // Descriptor queue of two
+  // Descriptor queue of two. A poisoned flag that another reader sets while
+  // a packet is open is taken into its descriptor, so that the last word
+  // still carries it.
+  wire [INPUT_W-1:0] out_back_input = out_back_q[PACKET_W-2-:INPUT_W];
+  wire [INDEX_W-1:0] out_back_index = out_back_q[PACKET_W-2-INPUT_W-:INDEX_W];
+  wire [RTR_MAX_INPUTS*RTR_QUEUE_DEPTH-1:0] out_flags_all;
+  wire out_front_flagged = out_flags_all[{out_front_input, out_front_index}];
+  wire out_back_flagged = out_flags_all[{out_back_input, out_back_index}];
+
+  genvar flag_ring;
+  generate
+    for (flag_ring = 0; flag_ring < RTR_MAX_INPUTS; flag_ring = flag_ring + 1) begin : g_flags
+      if (flag_ring < RTR_INPUTS) begin : g_used
+        assign out_flags_all[flag_ring*RTR_QUEUE_DEPTH+:RTR_QUEUE_DEPTH] =
+            que_entry_poisoned[flag_ring*RTR_QUEUE_DEPTH+:RTR_QUEUE_DEPTH];
+      end else begin : g_unused
+        assign out_flags_all[flag_ring*RTR_QUEUE_DEPTH+:RTR_QUEUE_DEPTH] = {RTR_QUEUE_DEPTH{1'b0}};
+      end
+    end
+  endgenerate
+
+  wire [PACKET_W-1:0] out_front_live = out_front_q | {{(PACKET_W - 1) {1'b0}}, out_front_flagged};
+  wire [PACKET_W-1:0] out_back_live = out_back_q | {{(PACKET_W - 1) {1'b0}}, out_back_flagged};
   wire [PACKET_W-1:0] out_new_packet = {
     1'b1, sch_next_input, sch_next_index, sch_next_length, sch_next_poisoned
   };
-  wire [PACKET_W-1:0] out_front_kept = out_pop_front ? out_back_q : out_front_q;
-  wire [PACKET_W-1:0] out_back_kept = out_pop_front ? {PACKET_W{1'b0}} : out_back_q;
+  wire [PACKET_W-1:0] out_front_kept = out_pop_front ? out_back_live : out_front_live;
+  wire [PACKET_W-1:0] out_back_kept = out_pop_front ? {PACKET_W{1'b0}} : out_back_live;
   wire out_front_open = ~out_front_kept[PACKET_W-1];
   wire [PACKET_W-1:0] out_front_next = (out_start && out_front_open) ? out_new_packet :
       out_front_kept;
@@ -407,7 +431,7 @@ module mlg_rtr_output #(
   ) u_front (
       .clk        (clk),
       .rst_n      (rst_n),
-      .tmr_wr_en  (out_pop_front | out_start),
+      .tmr_wr_en  (1'b1),
       .tmr_wr_data(out_front_next),
       .tmr_q      (out_front_q),
       .tmr_fix    (out_fix[FIX_FRONT])
@@ -419,7 +443,7 @@ module mlg_rtr_output #(
   ) u_back (
       .clk        (clk),
       .rst_n      (rst_n),
-      .tmr_wr_en  (out_pop_front | out_start),
+      .tmr_wr_en  (1'b1),
       .tmr_wr_data(out_back_next),
       .tmr_q      (out_back_q),
       .tmr_fix    (out_fix[FIX_BACK])
