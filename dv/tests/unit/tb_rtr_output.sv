@@ -75,6 +75,7 @@ module tb;
   reg [ENTRIES*AW-1:0] que_entry_start[IN];
   reg [ENTRIES*9-1:0] que_entry_length[IN];
   reg [3:0] que_release_index[IN];
+  reg [IN*ENTRIES-1:0] que_entry_poisoned;
   wire ram_wr_en[IN];
   wire [AW-1:0] ram_wr_addr[IN];
   wire [RING_W-1:0] ram_wr_data[IN];
@@ -128,6 +129,7 @@ module tb;
           .sch_next_length   (sch_next_length[g_o]),
           .sch_next_poisoned (sch_next_poisoned[g_o]),
           .out_next_take     (out_next_take[g_o]),
+          .que_entry_poisoned(que_entry_poisoned),
           .out_rd_en         (out_rd_en[g_o]),
           .out_rd_addr       (out_rd_addr[g_o]),
           .ring_rd_data      (ring_rd_data),
@@ -232,6 +234,7 @@ module tb;
   reg [31:0] p_flip[MAX_PACKETS][MAX_LEN];
   bit p_double[MAX_PACKETS];
   bit p_single[MAX_PACKETS];
+  bit p_marked[MAX_PACKETS];
   bit p_sent[MAX_PACKETS][OUT];
   bit p_done[MAX_PACKETS][OUT];
   bit p_unsent[MAX_PACKETS][OUT];
@@ -365,6 +368,7 @@ module tb;
     p_dest[p] = dest;
     p_double[p] = 1'b0;
     p_single[p] = 1'b0;
+    p_marked[p] = 1'b0;
     for (int k = 0; k < length; k++) begin
       p_data[p][k] = $urandom;
       p_flip[p][k] = '0;
@@ -645,7 +649,7 @@ module tb;
           if (rout_tlast[o] !== (k == p_length[p] - 1))
             fail($sformatf(
                  "output %0d: tlast %0b on word %0d of %0d", o, rout_tlast[o], k, p_length[p]));
-          if (rout_tuser[o][1] !== (rout_tlast[o] && p_double[p]))
+          if (rout_tuser[o][1] !== (rout_tlast[o] && (p_double[p] || p_marked[p])))
             fail($sformatf(
                  "output %0d: poison %0b on word %0d of packet %0d", o, rout_tuser[o][1], k, p));
           mon_word[o]++;
@@ -654,7 +658,7 @@ module tb;
             p_sent[p][o] = 1'b1;
             if (!tb_flushing[o]) begin
               exp_packets[o]++;
-              if (p_double[p]) exp_poisoned[o]++;
+              if (p_double[p] || p_marked[p]) exp_poisoned[o]++;
             end
           end
           if (tb_flushing[o]) begin
@@ -840,6 +844,7 @@ module tb;
           que_entry_length[i][9*e+:9] <= 9'(q_len[i][e]);
         end
         que_release_index[i] <= 4'(q_release[i]);
+        for (int e = 0; e < ENTRIES; e++) que_entry_poisoned[ENTRIES*i+e] <= q_poison[i][e];
       end
 
       // Backpressure and scheduled disables
@@ -1194,6 +1199,15 @@ module tb;
         fail($sformatf(
              "output register copy %0d: %0d fixes counted", copy, seen_tmr_fixes - base_fixes));
     end
+    // Another reader's poisoned flag reaches the held packet
+    @(negedge clk);
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (q_valid[1][e] && q_pkt[1][e] == packets - 1) begin
+        q_poison[1][e] = 1'b1;
+        p_marked[packets-1] = 1'b1;
+      end
+    end
+    if (!p_marked[packets-1]) fail("the held packet has no entry");
     base_fixes = seen_tmr_fixes;
     @(negedge clk);
     g_out[0].u_sched.u_turn.u_copy1.copy_q_r[0]   = ~g_out[0].u_sched.u_turn.u_copy1.copy_q_r[0];
