@@ -1,9 +1,11 @@
 // Deficit round robin over the inputs for one output. The queue heads are
 // registered, and whenever the choice register is empty and the output is
 // open we take one head in the next cycle: the turn input's head while it
-// fits its deficit, else the head of the next input in order that has one,
-// which starts a new turn with a full quantum. The choice waits in the
-// register until the output starts or abandons it.
+// fits its deficit, else the head of the next input in order that has a
+// packet waiting, which starts a new turn with a full quantum. An input whose
+// queue still passes over other outputs' entries has a packet pending but no
+// head yet, and then we wait for it rather than skip its turn. The choice
+// waits in the register until the output starts or abandons it.
 module mlg_rtr_sched #(
     parameter RTR_INPUTS = 4,
     parameter RTR_RING_ADDR_W = 9
@@ -15,6 +17,7 @@ module mlg_rtr_sched #(
     que_head_start,
     que_head_length,
     que_head_poisoned,
+    que_head_pending,
     cfg_quantum,
     out_closed,
     out_next_take,
@@ -53,6 +56,7 @@ module mlg_rtr_sched #(
   input wire [RTR_INPUTS*ADDR_W-1:0] que_head_start;
   input wire [RTR_INPUTS*LENGTH_W-1:0] que_head_length;
   input wire [RTR_INPUTS-1:0] que_head_poisoned;
+  input wire [RTR_INPUTS-1:0] que_head_pending;
   input wire [RTR_INPUTS*RTR_QUANTUM_W-1:0] cfg_quantum;
   input wire out_closed;
   input wire out_next_take;
@@ -71,12 +75,15 @@ module mlg_rtr_sched #(
   reg [RTR_INPUTS*ADDR_W-1:0] sch_head_start_s1;
   reg [RTR_INPUTS*LENGTH_W-1:0] sch_head_length_s1;
   reg [RTR_INPUTS-1:0] sch_head_poisoned_s1;
+  reg [RTR_INPUTS-1:0] sch_head_pending_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sch_head_valid_s1 <= {RTR_INPUTS{1'b0}};
+      sch_head_valid_s1   <= {RTR_INPUTS{1'b0}};
+      sch_head_pending_s1 <= {RTR_INPUTS{1'b0}};
     end else begin
-      sch_head_valid_s1 <= que_head_valid;
+      sch_head_valid_s1   <= que_head_valid;
+      sch_head_pending_s1 <= que_head_pending;
     end
   end
 
@@ -90,6 +97,7 @@ module mlg_rtr_sched #(
   // Head flags at the full index width
   wire [RTR_MAX_INPUTS-1:0] sch_head_valid_all;
   wire [RTR_MAX_INPUTS-1:0] sch_head_poisoned_all;
+  wire [RTR_MAX_INPUTS-1:0] sch_waiting_all;
 
   genvar slot;
   generate
@@ -97,9 +105,11 @@ module mlg_rtr_sched #(
       if (slot < RTR_INPUTS) begin : g_used
         assign sch_head_valid_all[slot] = sch_head_valid_s1[slot];
         assign sch_head_poisoned_all[slot] = sch_head_poisoned_s1[slot];
+        assign sch_waiting_all[slot] = sch_head_valid_s1[slot] | sch_head_pending_s1[slot];
       end else begin : g_unused
         assign sch_head_valid_all[slot] = 1'b0;
         assign sch_head_poisoned_all[slot] = 1'b0;
+        assign sch_waiting_all[slot] = 1'b0;
       end
     end
   endgenerate
@@ -118,13 +128,17 @@ module mlg_rtr_sched #(
   reg [SETTLE_W-1:0] sch_settle_r;
   wire sch_decide = ~sch_choice_valid & ~out_closed & (sch_settle_r == {SETTLE_W{1'b0}});
 
-  // Turn input's head against its deficit
-  wire sch_turn_waiting = sch_head_valid_all[sch_turn_q];
+  // Turn input's head against its deficit. A turn runs while its deficit is
+  // not zero.
+  wire sch_turn_shown = sch_head_valid_all[sch_turn_q];
+  wire sch_turn_running = sch_deficit_q != {RTR_QUANTUM_W{1'b0}};
   wire [LENGTH_W-1:0] sch_turn_length = sch_head_length_s1[sch_turn_q*LENGTH_W+:LENGTH_W];
-  wire sch_continue = sch_turn_waiting &
+  wire sch_continue = sch_turn_shown &
       ({{(RTR_QUANTUM_W - LENGTH_W) {1'b0}}, sch_turn_length} <= sch_deficit_q);
+  wire sch_turn_hold = sch_turn_running & sch_waiting_all[sch_turn_q] & ~sch_turn_shown;
 
-  // Next input in order after the turn input, the turn input itself last
+  // Next input in order after the turn input with a packet waiting, the turn
+  // input itself last
   reg sch_found;
   reg [INPUT_W-1:0] sch_found_input;
   reg [INPUT_W:0] sch_candidate;
@@ -139,15 +153,17 @@ module mlg_rtr_sched #(
       if (sch_candidate >= RTR_INPUTS[INPUT_W:0]) begin
         sch_candidate = sch_candidate - RTR_INPUTS[INPUT_W:0];
       end
-      if (!sch_found && sch_head_valid_all[sch_candidate[INPUT_W-1:0]]) begin
+      if (!sch_found && sch_waiting_all[sch_candidate[INPUT_W-1:0]]) begin
         sch_found = 1'b1;
         sch_found_input = sch_candidate[INPUT_W-1:0];
       end
     end
   end
 
-  // Decision
-  wire sch_take_any = sch_decide & (sch_continue | sch_found);
+  // Decision: go on with the turn, wait for a head that is still pending,
+  // or start the next turn
+  wire sch_found_shown = sch_head_valid_all[sch_found_input];
+  wire sch_take_any = sch_decide & ~sch_turn_hold & (sch_continue | (sch_found & sch_found_shown));
   wire [INPUT_W-1:0] sch_pick = sch_continue ? sch_turn_q : sch_found_input;
   wire [LENGTH_W-1:0] sch_pick_length = sch_head_length_s1[sch_pick*LENGTH_W+:LENGTH_W];
   wire [RTR_QUANTUM_W-1:0] sch_pick_length_wide = {
@@ -170,7 +186,7 @@ module mlg_rtr_sched #(
   end
 
   // The turn ends with a zero deficit when nothing fits or nothing waits
-  wire sch_turn_wr_en = sch_decide;
+  wire sch_turn_wr_en = sch_decide & ~sch_turn_hold;
   wire [TURN_W-1:0] sch_turn_wr_data = sch_take_any ? {sch_pick, sch_deficit_next} :
       {sch_turn_q, {RTR_QUANTUM_W{1'b0}}};
 
