@@ -27,6 +27,7 @@ module tb;
   reg [IN*AW-1:0] que_head_start[OUT];
   reg [IN*9-1:0] que_head_length[OUT];
   reg [IN-1:0] que_head_poisoned[OUT];
+  reg [IN-1:0] que_head_pending[OUT];
   reg [IN*12-1:0] cfg_quantum[OUT];
   wire [IN-1:0] sch_take[OUT];
   wire sch_next_valid[OUT];
@@ -101,6 +102,7 @@ module tb;
           .que_head_start   (que_head_start[g_o]),
           .que_head_length  (que_head_length[g_o]),
           .que_head_poisoned(que_head_poisoned[g_o]),
+          .que_head_pending (que_head_pending[g_o]),
           .cfg_quantum      (cfg_quantum[g_o]),
           .out_closed       (out_closed[g_o]),
           .out_next_take    (out_next_take[g_o]),
@@ -253,6 +255,7 @@ module tb;
   int q_pkt[IN][ENTRIES];
   longint q_time[IN][ENTRIES];
   int q_release[IN];
+  int q_send[OUT][IN];
   int q_tail[IN];
   int q_count[IN];
   int head_delay[OUT];
@@ -275,6 +278,15 @@ module tb;
   reg [IN*AW-1:0] head_start_p[OUT];
   reg [IN*9-1:0] head_length_p[OUT];
   reg [IN-1:0] head_poisoned_p[OUT];
+  reg [IN-1:0] head_pending_p[OUT];
+  reg [IN-1:0] seen_valid[OUT];
+  reg [IN-1:0] seen_pending[OUT];
+  reg [IN*9-1:0] seen_length[OUT];
+  int drr_turn[OUT];
+  int drr_deficit[OUT];
+  int drr_turns = 0;
+  longint drr_busy_until[OUT];
+  int drr_switches = 0;
 
   // Take checks
   int take_expect_entry[OUT];
@@ -345,20 +357,58 @@ module tb;
     return !rout_tvalid[o] && !sch_next_valid[o] && !mon_presented[o];
   endfunction
 
-  // Head of input i for output o: the oldest entry destined for o that o
-  // has not taken, old enough for o
+  // The queue's send pointer of output o stops at an entry destined for o
+  // and not done for it, and passes over any other entry, one per cycle. The
+  // head is the entry it stops at, shown to output o once old enough.
   function automatic int head_of(int o, int i, bit delayed);
-    for (int k = 0; k < q_count[i]; k++) begin
+    int e;
+    if (q_send[o][i] >= q_count[i]) return -1;
+    e = (q_release[i] + q_send[o][i]) % ENTRIES;
+    if (!q_valid[i][e] || !q_dest[i][e][o] || q_done[i][e][o] || q_taken[i][e][o]) return -1;
+    if (delayed && cycle < q_time[i][e] + head_delay[o]) return -1;
+    return e;
+  endfunction
+
+  // A packet for output o at or after its send pointer
+  function automatic bit pending_of(int o, int i);
+    for (int k = q_send[o][i]; k < q_count[i]; k++) begin
       int e;
       e = (q_release[i] + k) % ENTRIES;
-      if (!q_valid[i][e]) return -1;
-      if (q_dest[i][e][o] && !q_taken[i][e][o]) begin
-        if (delayed && cycle < q_time[i][e] + head_delay[o]) return -1;
-        return e;
-      end
+      if (q_valid[i][e] && q_dest[i][e][o] && !q_done[i][e][o] && !q_taken[i][e][o]) return 1'b1;
     end
-    return -1;
+    return 1'b0;
   endfunction
+
+  // Deficit round robin, as specified, against the heads that the scheduler
+  // saw in the cycle before its take
+  task automatic check_turn(input int o, input int i, input int length);
+    int quantum;
+    bit fits;
+    quantum = cfg_quantum[o][12*i+:12];
+    fits = seen_valid[o][drr_turn[o]] && drr_deficit[o] >= int'(seen_length[o][9*drr_turn[o]+:9]);
+    if (i == drr_turn[o] && drr_deficit[o] >= length && drr_deficit[o] > 0) begin
+      drr_deficit[o] -= length;
+    end else begin
+      if (fits && drr_deficit[o] > 0)
+        fail($sformatf("output %0d: turn of input %0d ended with a head that fits", o, drr_turn[o]
+             ));
+      if (drr_deficit[o] > 0 && seen_pending[o][drr_turn[o]] && !seen_valid[o][drr_turn[o]])
+        fail($sformatf("output %0d: turn of input %0d ended with a packet pending", o, drr_turn[o]
+             ));
+      for (int step = 1; step < IN; step++) begin
+        int k;
+        k = (drr_turn[o] + step) % IN;
+        if (k == i) break;
+        if (seen_valid[o][k] || seen_pending[o][k])
+          fail($sformatf("output %0d: input %0d skipped from input %0d to %0d", o, k, drr_turn[o], i
+               ));
+      end
+      drr_turn[o] = i;
+      drr_deficit[o] = quantum >= length ? quantum - length : 0;
+      drr_switches++;
+    end
+    drr_turns++;
+  endtask
 
   task automatic new_packet(input int i, input int length, input int dest);
     int p;
@@ -500,6 +550,17 @@ module tb;
         take_expect_entry[o] = -1;
       end
 
+      // A turn also ends, with a zero deficit, when the scheduler is free to
+      // choose and its turn input has nothing waiting. It is free once its
+      // choice is empty, the output open and two cycles have passed since
+      // its last take or closed cycle.
+      for (int o = 0; o < OUT; o++) begin
+        if (!sch_next_valid[o] && !out_closed[o] && cycle > drr_busy_until[o] &&
+            !seen_valid[o][drr_turn[o]] && !seen_pending[o][drr_turn[o]])
+          drr_deficit[o] = 0;
+        if (|sch_take[o] || out_closed[o]) drr_busy_until[o] = cycle + 2;
+      end
+
       // Takes
       for (int o = 0; o < OUT; o++) begin
         if ($countones(sch_take[o]) > 1) fail("two takes in one cycle");
@@ -511,8 +572,10 @@ module tb;
             if (e < 0) fail($sformatf("output %0d took from input %0d without a head", o, i));
             else begin
               q_taken[i][e][o] = 1'b1;
+              q_send[o][i]++;
               take_expect_entry[o] = e;
               take_expect_input[o] = i;
+              check_turn(o, i, q_len[i][e]);
             end
           end
         end
@@ -560,18 +623,26 @@ module tb;
         end
       end
 
-      // Close sweep, one entry per cycle per input
+      // Send pointers: one step per cycle over entries not waiting for the
+      // output, and over every entry while it is closed
       for (int o = 0; o < OUT; o++) begin
-        if (out_closed[o]) begin
-          for (int i = 0; i < IN; i++) begin
+        for (int i = 0; i < IN; i++) begin
+          if (!sch_take[o][i] && q_send[o][i] < q_count[i]) begin
             int e;
-            e = head_of(o, i, 1'b0);
-            if (e >= 0) begin
-              q_taken[i][e][o] = 1'b1;
-              q_done[i][e][o] = 1'b1;
-              p_done[q_pkt[i][e]][o] = 1'b1;
-              p_unsent[q_pkt[i][e]][o] = 1'b1;
-              que_flushed[o]++;
+            e = (q_release[i] + q_send[o][i]) % ENTRIES;
+            if (q_valid[i][e]) begin
+              if (out_closed[o]) begin
+                if (q_dest[i][e][o] && !q_done[i][e][o] && !q_taken[i][e][o]) begin
+                  q_taken[i][e][o] = 1'b1;
+                  q_done[i][e][o] = 1'b1;
+                  p_done[q_pkt[i][e]][o] = 1'b1;
+                  p_unsent[q_pkt[i][e]][o] = 1'b1;
+                  que_flushed[o]++;
+                end
+                q_send[o][i]++;
+              end else if (!q_dest[i][e][o] || q_done[i][e][o] || q_taken[i][e][o]) begin
+                q_send[o][i]++;
+              end
             end
           end
         end
@@ -775,8 +846,9 @@ module tb;
           bit all_done;
           e = q_release[i];
           all_done = 1'b1;
-          for (int o = 0; o < OUT; o++) all_done &= q_done[i][e][o];
+          for (int o = 0; o < OUT; o++) all_done &= q_done[i][e][o] && q_send[o][i] > 0;
           if (all_done) begin
+            for (int o = 0; o < OUT; o++) q_send[o][i]--;
             for (int a = 0; a < (q_len[i][e] + 1) / 2; a++) begin
               int addr;
               addr = (q_start[i][e] + a) % RING_DEPTH;
@@ -797,8 +869,10 @@ module tb;
         reg [IN*AW-1:0] start_now;
         reg [IN*9-1:0] length_now;
         reg [IN-1:0] poisoned_now;
+        reg [IN-1:0] pending_now;
         for (int i = 0; i < IN; i++) begin
           int e;
+          pending_now[i] = pending_of(o, i);
           e = head_of(o, i, 1'b1);
           valid_now[i] = e >= 0;
           if (e < 0) e = 0;
@@ -812,7 +886,12 @@ module tb;
         head_start_p[o] <= start_now;
         head_length_p[o] <= length_now;
         head_poisoned_p[o] <= poisoned_now;
+        head_pending_p[o] <= pending_now;
+        seen_valid[o]   = que_head_valid[o];
+        seen_pending[o] = que_head_pending[o];
+        seen_length[o]  = que_head_length[o];
         if (head_lag == 1) begin
+          que_head_pending[o] <= pending_now;
           que_head_valid[o] <= valid_now;
           que_head_index[o] <= index_now;
           que_head_start[o] <= start_now;
@@ -824,6 +903,7 @@ module tb;
           que_head_start[o] <= head_start_p[o];
           que_head_length[o] <= head_length_p[o];
           que_head_poisoned[o] <= head_poisoned_p[o];
+          que_head_pending[o] <= head_pending_p[o];
         end
 
         // A head reaching an idle scheduler arms the latency check
@@ -1051,7 +1131,18 @@ module tb;
       que_head_length[o] = '0;
       que_head_poisoned[o] = '0;
       head_valid_p[o] = '0;
-      for (int i = 0; i < IN; i++) mon_last_pkt[o][i] = -1;
+      for (int i = 0; i < IN; i++) begin
+        mon_last_pkt[o][i] = -1;
+        q_send[o][i] = 0;
+      end
+      drr_turn[o] = IN - 1;
+      drr_busy_until[o] = 0;
+      drr_deficit[o] = 0;
+      que_head_pending[o] = '0;
+      head_pending_p[o] = '0;
+      seen_valid[o] = '0;
+      seen_pending[o] = '0;
+      seen_length[o] = '0;
     end
     for (int i = 0; i < IN; i++) begin
       q_release[i] = 0;
@@ -1291,6 +1382,8 @@ module tb;
       fail($sformatf(
            "%0d uncorrectable counted in all, %0d injected", seen_uncorrectable, double_injected));
     if (seen_tmr_fixes != 5) fail($sformatf("%0d TMR fixes counted, 5 upsets", seen_tmr_fixes));
+    if (drr_switches < 200) fail($sformatf("only %0d turns checked", drr_switches));
+    $display("tb_rtr_output: %0d takes in %0d turns checked", drr_turns, drr_switches);
     $display("tb_rtr_output: %0d packets, %0d and %0d sent, %0d and %0d flushed by the outputs",
              packets, seen_packets[0], seen_packets[1], seen_out_flushed[0], seen_out_flushed[1]);
 
