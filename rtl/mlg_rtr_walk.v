@@ -339,11 +339,13 @@ module mlg_rtr_walk #(
     end
   end
 
-  wire wlk_wb_issue = |wlk_slot_ready;
-  wire [SLOTS-1:0] wlk_wb_slot = wlk_slot_ready[0] ? 2'b01 : 2'b10;
-  wire [ADDR_W-1:0] wlk_wb_addr = wlk_slot_ready[0] ? wlk_slot_addr_r[ADDR_W-1:0] :
+  // The slot to write is chosen from flip-flops only, which keeps the port
+  // checks off the write data path. Slot 0 goes first.
+  wire [SLOTS-1:0] wlk_wb_slot = wlk_slot_valid_r[0] ? 2'b01 : 2'b10;
+  wire wlk_wb_issue = |(wlk_slot_ready & wlk_wb_slot);
+  wire [ADDR_W-1:0] wlk_wb_addr = wlk_slot_valid_r[0] ? wlk_slot_addr_r[ADDR_W-1:0] :
       wlk_slot_addr_r[ADDR_W+:ADDR_W];
-  wire [RING_W-1:0] wlk_wb_data = wlk_slot_ready[0] ? wlk_slot_data_r[RING_W-1:0] :
+  wire [RING_W-1:0] wlk_wb_data = wlk_slot_valid_r[0] ? wlk_slot_data_r[RING_W-1:0] :
       wlk_slot_data_r[RING_W+:RING_W];
 
   always @(posedge clk or negedge rst_n) begin
