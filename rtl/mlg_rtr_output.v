@@ -2,10 +2,11 @@
 // words) of the packet it is reading, starting the scheduler's choice as soon
 // as the previous packet's last read has gone. Ring words enter a four-entry
 // buffer with their check bits and are corrected as they load the TMR output
-// register, which is framed by a word count of its own. At most two packets
-// are open, the one at the port and the one being read. A hold-off flush
-// abandons both and the choice, holds the presented word until it is accepted
-// and keeps the output closed until then.
+// register, which is framed by a word count of its own. Up to three packets
+// are open, from the one at the port to the one being read, so that 2-word
+// packets follow each other without a gap. A hold-off flush abandons them and
+// the choice, holds the presented word until it is accepted and keeps the
+// output closed until then.
 module mlg_rtr_output #(
     parameter RTR_INPUTS = 4,
     parameter RTR_RING_ADDR_W = 9,
@@ -84,7 +85,8 @@ module mlg_rtr_output #(
   localparam FIX_BUFFER = 5;
   localparam FIX_HOLDOFF = 6;
   localparam FIX_PORT = 7;
-  localparam FIXES = 8;
+  localparam FIX_THIRD = 8;
+  localparam FIXES = 9;
 
   input wire clk;
   input wire rst_n;
@@ -150,6 +152,8 @@ module mlg_rtr_output #(
   wire [INPUT_W-1:0] out_front_input = out_front_q[PACKET_W-2-:INPUT_W];
   wire [INDEX_W-1:0] out_front_index = out_front_q[PACKET_W-2-INPUT_W-:INDEX_W];
   wire out_back_valid = out_back_q[PACKET_W-1];
+  wire [PACKET_W-1:0] out_third_q;
+  wire out_third_valid = out_third_q[PACKET_W-1];
 
   // Load state
   wire [LOAD_W-1:0] out_load_q;
@@ -187,7 +191,7 @@ module mlg_rtr_output #(
   wire out_room = out_in_flight < BUFFER_FULL;
   wire out_phase = slot_phase == PHASE;
   wire out_issue_more = out_phase & ~out_flushing_q & out_reading & out_room;
-  wire out_start = out_phase & ~out_closed & ~out_reading & sch_next_valid & ~out_back_valid &
+  wire out_start = out_phase & ~out_closed & ~out_reading & sch_next_valid & ~out_third_valid &
       out_room;
   wire out_issue = out_issue_more | out_start;
   wire [INPUT_W-1:0] out_issue_input = out_start ? sch_next_input : out_read_input;
@@ -391,14 +395,17 @@ module mlg_rtr_output #(
   wire out_pop_front = out_retire | out_abandon_front;
   wire out_abandon_choice = out_closed & sch_next_valid & ~out_pop_front;
 
-  // Descriptor queue of two. A poisoned flag that another reader sets while
-  // a packet is open is taken into its descriptor, so that the last word
-  // still carries it.
+  // Descriptor queue of three. A poisoned flag that another reader sets
+  // while a packet is open is taken into its descriptor, so that the last
+  // word still carries it.
   wire [INPUT_W-1:0] out_back_input = out_back_q[PACKET_W-2-:INPUT_W];
   wire [INDEX_W-1:0] out_back_index = out_back_q[PACKET_W-2-INPUT_W-:INDEX_W];
+  wire [INPUT_W-1:0] out_third_input = out_third_q[PACKET_W-2-:INPUT_W];
+  wire [INDEX_W-1:0] out_third_index = out_third_q[PACKET_W-2-INPUT_W-:INDEX_W];
   wire [RTR_MAX_INPUTS*RTR_QUEUE_DEPTH-1:0] out_flags_all;
   wire out_front_flagged = out_flags_all[{out_front_input, out_front_index}];
   wire out_back_flagged = out_flags_all[{out_back_input, out_back_index}];
+  wire out_third_flagged = out_flags_all[{out_third_input, out_third_index}];
 
   genvar flag_ring;
   generate
@@ -414,16 +421,21 @@ module mlg_rtr_output #(
 
   wire [PACKET_W-1:0] out_front_live = out_front_q | {{(PACKET_W - 1) {1'b0}}, out_front_flagged};
   wire [PACKET_W-1:0] out_back_live = out_back_q | {{(PACKET_W - 1) {1'b0}}, out_back_flagged};
+  wire [PACKET_W-1:0] out_third_live = out_third_q | {{(PACKET_W - 1) {1'b0}}, out_third_flagged};
   wire [PACKET_W-1:0] out_new_packet = {
     1'b1, sch_next_input, sch_next_index, sch_next_length, sch_next_poisoned
   };
   wire [PACKET_W-1:0] out_front_kept = out_pop_front ? out_back_live : out_front_live;
-  wire [PACKET_W-1:0] out_back_kept = out_pop_front ? {PACKET_W{1'b0}} : out_back_live;
+  wire [PACKET_W-1:0] out_back_kept = out_pop_front ? out_third_live : out_back_live;
+  wire [PACKET_W-1:0] out_third_kept = out_pop_front ? {PACKET_W{1'b0}} : out_third_live;
   wire out_front_open = ~out_front_kept[PACKET_W-1];
+  wire out_back_open = ~out_back_kept[PACKET_W-1];
   wire [PACKET_W-1:0] out_front_next = (out_start && out_front_open) ? out_new_packet :
       out_front_kept;
-  wire [PACKET_W-1:0] out_back_next = (out_start && !out_front_open) ? out_new_packet :
-      out_back_kept;
+  wire [PACKET_W-1:0] out_back_next = (out_start && !out_front_open && out_back_open) ?
+      out_new_packet : out_back_kept;
+  wire [PACKET_W-1:0] out_third_next = (out_start && !out_front_open && !out_back_open) ?
+      out_new_packet : out_third_kept;
 
   mlg_tmr_reg #(
       .WIDTH      (PACKET_W),
@@ -447,6 +459,18 @@ module mlg_rtr_output #(
       .tmr_wr_data(out_back_next),
       .tmr_q      (out_back_q),
       .tmr_fix    (out_fix[FIX_BACK])
+  );
+
+  mlg_tmr_reg #(
+      .WIDTH      (PACKET_W),
+      .RESET_VALUE({PACKET_W{1'b0}})
+  ) u_third (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .tmr_wr_en  (1'b1),
+      .tmr_wr_data(out_third_next),
+      .tmr_q      (out_third_q),
+      .tmr_fix    (out_fix[FIX_THIRD])
   );
 
   // Load state
@@ -527,7 +551,8 @@ module mlg_rtr_output #(
   // choice are given back.
   assign out_flush_start = out_stall & ~out_holdoff_hold & (cfg_holdoff != {RTR_HOLDOFF_W{1'b0}}) &
       (out_holdoff_step >= {1'b0, cfg_holdoff});
-  assign out_flush_end = ~out_front_valid & ~out_back_valid & ~sch_next_valid & out_port_free;
+  assign out_flush_end = ~out_front_valid & ~out_back_valid & ~out_third_valid & ~sch_next_valid &
+      out_port_free;
 
   mlg_tmr_reg #(
       .WIDTH      (1),

@@ -21,6 +21,7 @@ module mlg_rtr_output_chk #(
     input logic                  out_pop_front,
     input logic                  out_front_valid,
     input logic                  out_back_valid,
+    input logic                  out_third_valid,
     input logic [           2:0] out_buffer_count,
     input logic [           2:0] out_in_flight,
     input logic                  out_push,
@@ -95,7 +96,7 @@ module mlg_rtr_output_chk #(
   a_in_flight_sum :
   assert property (out_in_flight == out_buffer_count + out_s1_valid + out_s2_valid);
 
-  // Packets: at most two open, no start while closed, and every packet
+  // Packets: at most three open, no start while closed, and every packet
   // taken is either sent whole or abandoned, with one done bit each
   a_no_start_closed :
   assert property (out_start |-> !out_closed);
@@ -103,6 +104,8 @@ module mlg_rtr_output_chk #(
   assert property (out_flushing |-> out_closed);
   a_back_behind_front :
   assert property (out_back_valid |-> out_front_valid);
+  a_third_behind_back :
+  assert property (out_third_valid |-> out_back_valid);
   a_one_done :
   assert property ($onehot0(out_done));
   a_done_follows :
@@ -126,7 +129,8 @@ module mlg_rtr_output_chk #(
   end
 
   a_open_packets :
-  assert property (open_packets == int'(out_front_valid) + int'(out_back_valid));
+  assert property (open_packets == int'(out_front_valid) + int'(out_back_valid) +
+      int'(out_third_valid));
 
 endmodule
 
@@ -151,6 +155,7 @@ bind mlg_rtr_output mlg_rtr_output_chk #(
     .out_pop_front     (out_pop_front),
     .out_front_valid   (out_front_valid),
     .out_back_valid    (out_back_valid),
+    .out_third_valid   (out_third_valid),
     .out_buffer_count  (out_buffer_count),
     .out_in_flight     (out_in_flight),
     .out_push          (out_push),
