@@ -41,10 +41,11 @@ module mlg_rtr_sched #(
   localparam CHOICE_W = 1 + INPUT_W + INDEX_W + ADDR_W + LENGTH_W + 1;
   localparam integer LAST_INPUT_VALUE = RTR_INPUTS - 1;
   localparam [INPUT_W-1:0] LAST_INPUT = LAST_INPUT_VALUE[INPUT_W-1:0];
-  // A take or a closed cycle is followed by two cycles without a choice,
-  // the time the queue and our head registers need to show the new head.
+  // A take or a closed cycle is followed by one cycle without a choice, the
+  // time our head registers need to show the new head. This relies on the
+  // queue showing a take or a sweep step at its head in the next cycle.
   localparam SETTLE_W = 2;
-  localparam [SETTLE_W-1:0] SETTLE_CYCLES = 2'd2;
+  localparam [SETTLE_W-1:0] SETTLE_CYCLES = 2'd1;
   localparam FIX_TURN = 0;
   localparam FIX_CHOICE = 1;
   localparam FIXES = 2;
