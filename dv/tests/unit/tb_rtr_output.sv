@@ -259,7 +259,7 @@ module tb;
   int q_tail[IN];
   int q_count[IN];
   int head_delay[OUT];
-  int head_lag = 2;
+  int head_lag = 1;
 
   // Ingest model
   int pending[IN][$];
@@ -318,7 +318,8 @@ module tb;
 
   // Stimulus settings
   int ready_percent[OUT];
-  int dest_choice = 3;
+  // Destination mask of random packets, or 0 for a random one
+  int dest_choice = 0;
   int single_percent = 0;
   int double_percent = 0;
   int min_len = 2;
@@ -552,13 +553,13 @@ module tb;
 
       // A turn also ends, with a zero deficit, when the scheduler is free to
       // choose and its turn input has nothing waiting. It is free once its
-      // choice is empty, the output open and two cycles have passed since
-      // its last take or closed cycle.
+      // choice is empty, the output open and a cycle has passed since its
+      // last take or closed cycle.
       for (int o = 0; o < OUT; o++) begin
         if (!sch_next_valid[o] && !out_closed[o] && cycle > drr_busy_until[o] &&
             !seen_valid[o][drr_turn[o]] && !seen_pending[o][drr_turn[o]])
           drr_deficit[o] = 0;
-        if (|sch_take[o] || out_closed[o]) drr_busy_until[o] = cycle + 2;
+        if (|sch_take[o] || out_closed[o]) drr_busy_until[o] = cycle + 1;
       end
 
       // Takes
@@ -973,7 +974,7 @@ module tb;
   task automatic random_packets(input int count);
     for (int n = 0; n < count; n++) begin
       int dest;
-      dest = dest_choice == 3 ? $urandom_range(1, 3) : dest_choice;
+      dest = dest_choice == 0 ? $urandom_range(1, 3) : dest_choice;
       new_packet($urandom_range(0, IN - 1), $urandom_range(min_len, max_len), dest);
     end
   endtask
@@ -1179,12 +1180,13 @@ module tb;
              latency_samples);
 
     // Rates with the outputs always ready: three inputs fill the queues
-    // faster than an output empties them
-    min_len = 4;
-    max_len = 24;
+    // faster than an output empties them. Every packet goes to both outputs,
+    // so that no queue passes over an entry between two packets.
     dest_choice = 3;
-    ingest_gap = 0;
-    for (int round = 0; round < 2; round++) begin
+    ingest_gap  = 0;
+    for (int round = 0; round < 3; round++) begin
+      min_len = round == 0 ? 4 : 2;
+      max_len = round == 2 ? 5 : 24;
       record_firsts = 1'b1;
       random_packets(90);
       drain(8000);
@@ -1197,6 +1199,9 @@ module tb;
     // Rates after a stall: queues filled behind stalled outputs, then released
     ready_percent[0] = 0;
     ready_percent[1] = 0;
+    min_len = 2;
+    max_len = 24;
+    dest_choice = 0;
     random_packets(48);
     run_cycles(700);
     record_firsts = 1'b1;
