@@ -285,6 +285,14 @@ module tb;
   int drr_turn[OUT];
   int drr_deficit[OUT];
   int drr_turns = 0;
+  // Service bound: the cycle from which input i waits at output 0
+  bit bound_on = 1'b0;
+  bit bound_armed[IN];
+  longint bound_from[IN];
+  int bound_pkt[IN];
+  int bound_worst = 0;
+  int bound_samples = 0;
+  int bound_max_words = 0;
   longint drr_busy_until[OUT];
   int drr_switches = 0;
 
@@ -380,6 +388,29 @@ module tb;
     return 1'b0;
   endfunction
 
+  // The oldest packet of input i that waits for output o and is not taken
+  function automatic int waiting_packet(int o, int i);
+    for (int k = q_send[o][i]; k < q_count[i]; k++) begin
+      int e;
+      e = (q_release[i] + k) % ENTRIES;
+      if (q_valid[i][e] && q_dest[i][e][o] && !q_done[i][e][o] && !q_taken[i][e][o])
+        return q_pkt[i][e];
+    end
+    return -1;
+  endfunction
+
+  // Service bound of input i at output 0 with the output always ready: the
+  // choice pipeline, four packets already taken and one turn of every other
+  // input, with the idle cycle of each odd packet
+  function automatic int service_bound(int i);
+    int limit;
+    limit = 7 + 4 * (bound_max_words + bound_max_words % 2);
+    for (int j = 0; j < IN; j++) begin
+      if (j != i) limit += int'(cfg_quantum[0][12*j+:12]) + int'(cfg_quantum[0][12*j+:12]) / 3;
+    end
+    return limit;
+  endfunction
+
   // Deficit round robin, as specified, against the heads that the scheduler
   // saw in the cycle before its take
   task automatic check_turn(input int o, input int i, input int length);
@@ -403,6 +434,12 @@ module tb;
         if (seen_valid[o][k] || seen_pending[o][k])
           fail($sformatf("output %0d: input %0d skipped from input %0d to %0d", o, k, drr_turn[o], i
                ));
+      end
+      if (bound_on && o == 0 && drr_turn[o] != i && !bound_armed[drr_turn[o]] &&
+          (seen_valid[o][drr_turn[o]] || seen_pending[o][drr_turn[o]])) begin
+        bound_armed[drr_turn[o]] = 1'b1;
+        bound_from[drr_turn[o]]  = cycle;
+        bound_pkt[drr_turn[o]]   = waiting_packet(o, drr_turn[o]);
       end
       drr_turn[o] = i;
       drr_deficit[o] = quantum >= length ? quantum - length : 0;
@@ -696,6 +733,22 @@ module tb;
           if (p <= mon_last_pkt[o][p_input[p]])
             fail($sformatf("output %0d: packet %0d of input %0d out of order", o, p, p_input[p]));
           mon_last_pkt[o][p_input[p]] = p;
+          if (o == 0 && bound_armed[p_input[p]] && bound_pkt[p_input[p]] == p) begin
+            int wait_cycles;
+            int limit;
+            wait_cycles = int'(cycle - bound_from[p_input[p]]);
+            limit = service_bound(p_input[p]);
+            bound_samples++;
+            if (wait_cycles > bound_worst) bound_worst = wait_cycles;
+            if (wait_cycles > limit)
+              fail($sformatf(
+                   "input %0d waited %0d cycles at output 0, bound %0d",
+                   p_input[p],
+                   wait_cycles,
+                   limit
+                   ));
+            bound_armed[p_input[p]] = 1'b0;
+          end
           mon_pkt[o] = p;
           mon_word[o] = 0;
           mon_presented[o] = 1'b1;
@@ -779,6 +832,13 @@ module tb;
                 p_unsent[p][o] = 1'b1;
                 que_flushed[o]++;
               end
+            end
+            if (bound_on && p_dest[p][0] && !bound_armed[i] && !pending_of(
+                    0, i
+                ) && drr_turn[0] != i) begin
+              bound_armed[i] = 1'b1;
+              bound_from[i]  = cycle;
+              bound_pkt[i]   = p;
             end
             if (force_fault > 0 && p == force_packet) begin
               inject_at(i, p, q_start[i][e], force_pair, force_fault == 2);
@@ -1138,6 +1198,7 @@ module tb;
       end
       drr_turn[o] = IN - 1;
       drr_busy_until[o] = 0;
+      for (int i = 0; i < IN; i++) bound_armed[i] = 1'b0;
       drr_deficit[o] = 0;
       que_head_pending[o] = '0;
       head_pending_p[o] = '0;
@@ -1235,8 +1296,30 @@ module tb;
     $display(
         "tb_rtr_output: random traffic done, %0d single and %0d double upsets, %0d write-backs",
         single_injected, double_injected, write_backs);
-    single_percent   = 0;
-    double_percent   = 0;
+    single_percent = 0;
+    double_percent = 0;
+
+    // Service bound at output 0, always ready, with backlogged inputs
+    ready_percent[0] = 100;
+    ready_percent[1] = 100;
+    min_len = 2;
+    max_len = 24;
+    bound_max_words = max_len;
+    dest_choice = 1;
+    for (int i = 0; i < IN; i++) cfg_quantum[0][12*i+:12] <= 12'($urandom_range(24, 60));
+    run_cycles(2);
+    bound_on = 1'b1;
+    for (int burst = 0; burst < 6; burst++) begin
+      random_packets(60);
+      run_cycles($urandom_range(100, 400));
+    end
+    drain(40000);
+    bound_on = 1'b0;
+    dest_choice = 0;
+    for (int i = 0; i < IN; i++) bound_armed[i] = 1'b0;
+    if (bound_samples < 50) fail($sformatf("only %0d service bound samples", bound_samples));
+    $display("tb_rtr_output: longest wait at output 0 %0d cycles over %0d samples", bound_worst,
+             bound_samples);
 
     // A single error in a multicast word, output 1 behind output 0
     ready_percent[0] = 100;
