@@ -27,6 +27,7 @@ module tb;
   reg [IN*AW-1:0] que_head_start[OUT];
   reg [IN*9-1:0] que_head_length[OUT];
   reg [IN-1:0] que_head_poisoned[OUT];
+  reg [IN-1:0] que_head_pending[OUT];
   reg [IN*12-1:0] cfg_quantum[OUT];
   wire [IN-1:0] sch_take[OUT];
   wire sch_next_valid[OUT];
@@ -75,6 +76,7 @@ module tb;
   reg [ENTRIES*AW-1:0] que_entry_start[IN];
   reg [ENTRIES*9-1:0] que_entry_length[IN];
   reg [3:0] que_release_index[IN];
+  reg [IN*ENTRIES-1:0] que_entry_poisoned;
   wire ram_wr_en[IN];
   wire [AW-1:0] ram_wr_addr[IN];
   wire [RING_W-1:0] ram_wr_data[IN];
@@ -100,6 +102,7 @@ module tb;
           .que_head_start   (que_head_start[g_o]),
           .que_head_length  (que_head_length[g_o]),
           .que_head_poisoned(que_head_poisoned[g_o]),
+          .que_head_pending (que_head_pending[g_o]),
           .cfg_quantum      (cfg_quantum[g_o]),
           .out_closed       (out_closed[g_o]),
           .out_next_take    (out_next_take[g_o]),
@@ -128,6 +131,7 @@ module tb;
           .sch_next_length   (sch_next_length[g_o]),
           .sch_next_poisoned (sch_next_poisoned[g_o]),
           .out_next_take     (out_next_take[g_o]),
+          .que_entry_poisoned(que_entry_poisoned),
           .out_rd_en         (out_rd_en[g_o]),
           .out_rd_addr       (out_rd_addr[g_o]),
           .ring_rd_data      (ring_rd_data),
@@ -232,6 +236,7 @@ module tb;
   reg [31:0] p_flip[MAX_PACKETS][MAX_LEN];
   bit p_double[MAX_PACKETS];
   bit p_single[MAX_PACKETS];
+  bit p_marked[MAX_PACKETS];
   bit p_sent[MAX_PACKETS][OUT];
   bit p_done[MAX_PACKETS][OUT];
   bit p_unsent[MAX_PACKETS][OUT];
@@ -250,10 +255,11 @@ module tb;
   int q_pkt[IN][ENTRIES];
   longint q_time[IN][ENTRIES];
   int q_release[IN];
+  int q_send[OUT][IN];
   int q_tail[IN];
   int q_count[IN];
   int head_delay[OUT];
-  int head_lag = 2;
+  int head_lag = 1;
 
   // Ingest model
   int pending[IN][$];
@@ -272,6 +278,23 @@ module tb;
   reg [IN*AW-1:0] head_start_p[OUT];
   reg [IN*9-1:0] head_length_p[OUT];
   reg [IN-1:0] head_poisoned_p[OUT];
+  reg [IN-1:0] head_pending_p[OUT];
+  reg [IN-1:0] seen_valid[OUT];
+  reg [IN-1:0] seen_pending[OUT];
+  reg [IN*9-1:0] seen_length[OUT];
+  int drr_turn[OUT];
+  int drr_deficit[OUT];
+  int drr_turns = 0;
+  // Service bound: the cycle from which input i waits at output 0
+  bit bound_on = 1'b0;
+  bit bound_armed[IN];
+  longint bound_from[IN];
+  int bound_pkt[IN];
+  int bound_worst = 0;
+  int bound_samples = 0;
+  int bound_max_words = 0;
+  longint drr_busy_until[OUT];
+  int drr_switches = 0;
 
   // Take checks
   int take_expect_entry[OUT];
@@ -303,7 +326,8 @@ module tb;
 
   // Stimulus settings
   int ready_percent[OUT];
-  int dest_choice = 3;
+  // Destination mask of random packets, or 0 for a random one
+  int dest_choice = 0;
   int single_percent = 0;
   int double_percent = 0;
   int min_len = 2;
@@ -342,20 +366,87 @@ module tb;
     return !rout_tvalid[o] && !sch_next_valid[o] && !mon_presented[o];
   endfunction
 
-  // Head of input i for output o: the oldest entry destined for o that o
-  // has not taken, old enough for o
+  // The queue's send pointer of output o stops at an entry destined for o
+  // and not done for it, and passes over any other entry, one per cycle. The
+  // head is the entry it stops at, shown to output o once old enough.
   function automatic int head_of(int o, int i, bit delayed);
-    for (int k = 0; k < q_count[i]; k++) begin
+    int e;
+    if (q_send[o][i] >= q_count[i]) return -1;
+    e = (q_release[i] + q_send[o][i]) % ENTRIES;
+    if (!q_valid[i][e] || !q_dest[i][e][o] || q_done[i][e][o] || q_taken[i][e][o]) return -1;
+    if (delayed && cycle < q_time[i][e] + head_delay[o]) return -1;
+    return e;
+  endfunction
+
+  // A packet for output o at or after its send pointer
+  function automatic bit pending_of(int o, int i);
+    for (int k = q_send[o][i]; k < q_count[i]; k++) begin
       int e;
       e = (q_release[i] + k) % ENTRIES;
-      if (!q_valid[i][e]) return -1;
-      if (q_dest[i][e][o] && !q_taken[i][e][o]) begin
-        if (delayed && cycle < q_time[i][e] + head_delay[o]) return -1;
-        return e;
-      end
+      if (q_valid[i][e] && q_dest[i][e][o] && !q_done[i][e][o] && !q_taken[i][e][o]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // The oldest packet of input i that waits for output o and is not taken
+  function automatic int waiting_packet(int o, int i);
+    for (int k = q_send[o][i]; k < q_count[i]; k++) begin
+      int e;
+      e = (q_release[i] + k) % ENTRIES;
+      if (q_valid[i][e] && q_dest[i][e][o] && !q_done[i][e][o] && !q_taken[i][e][o])
+        return q_pkt[i][e];
     end
     return -1;
   endfunction
+
+  // Service bound of input i at output 0 with the output always ready: the
+  // choice pipeline, four packets already taken and one turn of every other
+  // input, with the idle cycle of each odd packet
+  function automatic int service_bound(int i);
+    int limit;
+    limit = 7 + 4 * (bound_max_words + bound_max_words % 2);
+    for (int j = 0; j < IN; j++) begin
+      if (j != i) limit += int'(cfg_quantum[0][12*j+:12]) + int'(cfg_quantum[0][12*j+:12]) / 3;
+    end
+    return limit;
+  endfunction
+
+  // Deficit round robin, as specified, against the heads that the scheduler
+  // saw in the cycle before its take
+  task automatic check_turn(input int o, input int i, input int length);
+    int quantum;
+    bit fits;
+    quantum = cfg_quantum[o][12*i+:12];
+    fits = seen_valid[o][drr_turn[o]] && drr_deficit[o] >= int'(seen_length[o][9*drr_turn[o]+:9]);
+    if (i == drr_turn[o] && drr_deficit[o] >= length && drr_deficit[o] > 0) begin
+      drr_deficit[o] -= length;
+    end else begin
+      if (fits && drr_deficit[o] > 0)
+        fail($sformatf("output %0d: turn of input %0d ended with a head that fits", o, drr_turn[o]
+             ));
+      if (drr_deficit[o] > 0 && seen_pending[o][drr_turn[o]] && !seen_valid[o][drr_turn[o]])
+        fail($sformatf("output %0d: turn of input %0d ended with a packet pending", o, drr_turn[o]
+             ));
+      for (int step = 1; step < IN; step++) begin
+        int k;
+        k = (drr_turn[o] + step) % IN;
+        if (k == i) break;
+        if (seen_valid[o][k] || seen_pending[o][k])
+          fail($sformatf("output %0d: input %0d skipped from input %0d to %0d", o, k, drr_turn[o], i
+               ));
+      end
+      if (bound_on && o == 0 && drr_turn[o] != i && !bound_armed[drr_turn[o]] &&
+          (seen_valid[o][drr_turn[o]] || seen_pending[o][drr_turn[o]])) begin
+        bound_armed[drr_turn[o]] = 1'b1;
+        bound_from[drr_turn[o]]  = cycle;
+        bound_pkt[drr_turn[o]]   = waiting_packet(o, drr_turn[o]);
+      end
+      drr_turn[o] = i;
+      drr_deficit[o] = quantum >= length ? quantum - length : 0;
+      drr_switches++;
+    end
+    drr_turns++;
+  endtask
 
   task automatic new_packet(input int i, input int length, input int dest);
     int p;
@@ -365,6 +456,7 @@ module tb;
     p_dest[p] = dest;
     p_double[p] = 1'b0;
     p_single[p] = 1'b0;
+    p_marked[p] = 1'b0;
     for (int k = 0; k < length; k++) begin
       p_data[p][k] = $urandom;
       p_flip[p][k] = '0;
@@ -496,6 +588,17 @@ module tb;
         take_expect_entry[o] = -1;
       end
 
+      // A turn also ends, with a zero deficit, when the scheduler is free to
+      // choose and its turn input has nothing waiting. It is free once its
+      // choice is empty, the output open and a cycle has passed since its
+      // last take or closed cycle.
+      for (int o = 0; o < OUT; o++) begin
+        if (!sch_next_valid[o] && !out_closed[o] && cycle > drr_busy_until[o] &&
+            !seen_valid[o][drr_turn[o]] && !seen_pending[o][drr_turn[o]])
+          drr_deficit[o] = 0;
+        if (|sch_take[o] || out_closed[o]) drr_busy_until[o] = cycle + 1;
+      end
+
       // Takes
       for (int o = 0; o < OUT; o++) begin
         if ($countones(sch_take[o]) > 1) fail("two takes in one cycle");
@@ -507,8 +610,10 @@ module tb;
             if (e < 0) fail($sformatf("output %0d took from input %0d without a head", o, i));
             else begin
               q_taken[i][e][o] = 1'b1;
+              q_send[o][i]++;
               take_expect_entry[o] = e;
               take_expect_input[o] = i;
+              check_turn(o, i, q_len[i][e]);
             end
           end
         end
@@ -556,18 +661,26 @@ module tb;
         end
       end
 
-      // Close sweep, one entry per cycle per input
+      // Send pointers: one step per cycle over entries not waiting for the
+      // output, and over every entry while it is closed
       for (int o = 0; o < OUT; o++) begin
-        if (out_closed[o]) begin
-          for (int i = 0; i < IN; i++) begin
+        for (int i = 0; i < IN; i++) begin
+          if (!sch_take[o][i] && q_send[o][i] < q_count[i]) begin
             int e;
-            e = head_of(o, i, 1'b0);
-            if (e >= 0) begin
-              q_taken[i][e][o] = 1'b1;
-              q_done[i][e][o] = 1'b1;
-              p_done[q_pkt[i][e]][o] = 1'b1;
-              p_unsent[q_pkt[i][e]][o] = 1'b1;
-              que_flushed[o]++;
+            e = (q_release[i] + q_send[o][i]) % ENTRIES;
+            if (q_valid[i][e]) begin
+              if (out_closed[o]) begin
+                if (q_dest[i][e][o] && !q_done[i][e][o] && !q_taken[i][e][o]) begin
+                  q_taken[i][e][o] = 1'b1;
+                  q_done[i][e][o] = 1'b1;
+                  p_done[q_pkt[i][e]][o] = 1'b1;
+                  p_unsent[q_pkt[i][e]][o] = 1'b1;
+                  que_flushed[o]++;
+                end
+                q_send[o][i]++;
+              end else if (!q_dest[i][e][o] || q_done[i][e][o] || q_taken[i][e][o]) begin
+                q_send[o][i]++;
+              end
             end
           end
         end
@@ -620,6 +733,22 @@ module tb;
           if (p <= mon_last_pkt[o][p_input[p]])
             fail($sformatf("output %0d: packet %0d of input %0d out of order", o, p, p_input[p]));
           mon_last_pkt[o][p_input[p]] = p;
+          if (o == 0 && bound_armed[p_input[p]] && bound_pkt[p_input[p]] == p) begin
+            int wait_cycles;
+            int limit;
+            wait_cycles = int'(cycle - bound_from[p_input[p]]);
+            limit = service_bound(p_input[p]);
+            bound_samples++;
+            if (wait_cycles > bound_worst) bound_worst = wait_cycles;
+            if (wait_cycles > limit)
+              fail($sformatf(
+                   "input %0d waited %0d cycles at output 0, bound %0d",
+                   p_input[p],
+                   wait_cycles,
+                   limit
+                   ));
+            bound_armed[p_input[p]] = 1'b0;
+          end
           mon_pkt[o] = p;
           mon_word[o] = 0;
           mon_presented[o] = 1'b1;
@@ -645,7 +774,7 @@ module tb;
           if (rout_tlast[o] !== (k == p_length[p] - 1))
             fail($sformatf(
                  "output %0d: tlast %0b on word %0d of %0d", o, rout_tlast[o], k, p_length[p]));
-          if (rout_tuser[o][1] !== (rout_tlast[o] && p_double[p]))
+          if (rout_tuser[o][1] !== (rout_tlast[o] && (p_double[p] || p_marked[p])))
             fail($sformatf(
                  "output %0d: poison %0b on word %0d of packet %0d", o, rout_tuser[o][1], k, p));
           mon_word[o]++;
@@ -654,7 +783,7 @@ module tb;
             p_sent[p][o] = 1'b1;
             if (!tb_flushing[o]) begin
               exp_packets[o]++;
-              if (p_double[p]) exp_poisoned[o]++;
+              if (p_double[p] || p_marked[p]) exp_poisoned[o]++;
             end
           end
           if (tb_flushing[o]) begin
@@ -703,6 +832,13 @@ module tb;
                 p_unsent[p][o] = 1'b1;
                 que_flushed[o]++;
               end
+            end
+            if (bound_on && p_dest[p][0] && !bound_armed[i] && !pending_of(
+                    0, i
+                ) && drr_turn[0] != i) begin
+              bound_armed[i] = 1'b1;
+              bound_from[i]  = cycle;
+              bound_pkt[i]   = p;
             end
             if (force_fault > 0 && p == force_packet) begin
               inject_at(i, p, q_start[i][e], force_pair, force_fault == 2);
@@ -771,8 +907,9 @@ module tb;
           bit all_done;
           e = q_release[i];
           all_done = 1'b1;
-          for (int o = 0; o < OUT; o++) all_done &= q_done[i][e][o];
+          for (int o = 0; o < OUT; o++) all_done &= q_done[i][e][o] && q_send[o][i] > 0;
           if (all_done) begin
+            for (int o = 0; o < OUT; o++) q_send[o][i]--;
             for (int a = 0; a < (q_len[i][e] + 1) / 2; a++) begin
               int addr;
               addr = (q_start[i][e] + a) % RING_DEPTH;
@@ -793,8 +930,10 @@ module tb;
         reg [IN*AW-1:0] start_now;
         reg [IN*9-1:0] length_now;
         reg [IN-1:0] poisoned_now;
+        reg [IN-1:0] pending_now;
         for (int i = 0; i < IN; i++) begin
           int e;
+          pending_now[i] = pending_of(o, i);
           e = head_of(o, i, 1'b1);
           valid_now[i] = e >= 0;
           if (e < 0) e = 0;
@@ -808,7 +947,12 @@ module tb;
         head_start_p[o] <= start_now;
         head_length_p[o] <= length_now;
         head_poisoned_p[o] <= poisoned_now;
+        head_pending_p[o] <= pending_now;
+        seen_valid[o]   = que_head_valid[o];
+        seen_pending[o] = que_head_pending[o];
+        seen_length[o]  = que_head_length[o];
         if (head_lag == 1) begin
+          que_head_pending[o] <= pending_now;
           que_head_valid[o] <= valid_now;
           que_head_index[o] <= index_now;
           que_head_start[o] <= start_now;
@@ -820,6 +964,7 @@ module tb;
           que_head_start[o] <= head_start_p[o];
           que_head_length[o] <= head_length_p[o];
           que_head_poisoned[o] <= head_poisoned_p[o];
+          que_head_pending[o] <= head_pending_p[o];
         end
 
         // A head reaching an idle scheduler arms the latency check
@@ -840,6 +985,7 @@ module tb;
           que_entry_length[i][9*e+:9] <= 9'(q_len[i][e]);
         end
         que_release_index[i] <= 4'(q_release[i]);
+        for (int e = 0; e < ENTRIES; e++) que_entry_poisoned[ENTRIES*i+e] <= q_poison[i][e];
       end
 
       // Backpressure and scheduled disables
@@ -888,7 +1034,7 @@ module tb;
   task automatic random_packets(input int count);
     for (int n = 0; n < count; n++) begin
       int dest;
-      dest = dest_choice == 3 ? $urandom_range(1, 3) : dest_choice;
+      dest = dest_choice == 0 ? $urandom_range(1, 3) : dest_choice;
       new_packet($urandom_range(0, IN - 1), $urandom_range(min_len, max_len), dest);
     end
   endtask
@@ -1046,7 +1192,19 @@ module tb;
       que_head_length[o] = '0;
       que_head_poisoned[o] = '0;
       head_valid_p[o] = '0;
-      for (int i = 0; i < IN; i++) mon_last_pkt[o][i] = -1;
+      for (int i = 0; i < IN; i++) begin
+        mon_last_pkt[o][i] = -1;
+        q_send[o][i] = 0;
+      end
+      drr_turn[o] = IN - 1;
+      drr_busy_until[o] = 0;
+      for (int i = 0; i < IN; i++) bound_armed[i] = 1'b0;
+      drr_deficit[o] = 0;
+      que_head_pending[o] = '0;
+      head_pending_p[o] = '0;
+      seen_valid[o] = '0;
+      seen_pending[o] = '0;
+      seen_length[o] = '0;
     end
     for (int i = 0; i < IN; i++) begin
       q_release[i] = 0;
@@ -1083,12 +1241,13 @@ module tb;
              latency_samples);
 
     // Rates with the outputs always ready: three inputs fill the queues
-    // faster than an output empties them
-    min_len = 4;
-    max_len = 24;
+    // faster than an output empties them. Every packet goes to both outputs,
+    // so that no queue passes over an entry between two packets.
     dest_choice = 3;
-    ingest_gap = 0;
-    for (int round = 0; round < 2; round++) begin
+    ingest_gap  = 0;
+    for (int round = 0; round < 3; round++) begin
+      min_len = round == 0 ? 4 : 2;
+      max_len = round == 2 ? 5 : 24;
       record_firsts = 1'b1;
       random_packets(90);
       drain(8000);
@@ -1101,6 +1260,9 @@ module tb;
     // Rates after a stall: queues filled behind stalled outputs, then released
     ready_percent[0] = 0;
     ready_percent[1] = 0;
+    min_len = 2;
+    max_len = 24;
+    dest_choice = 0;
     random_packets(48);
     run_cycles(700);
     record_firsts = 1'b1;
@@ -1134,8 +1296,30 @@ module tb;
     $display(
         "tb_rtr_output: random traffic done, %0d single and %0d double upsets, %0d write-backs",
         single_injected, double_injected, write_backs);
-    single_percent   = 0;
-    double_percent   = 0;
+    single_percent = 0;
+    double_percent = 0;
+
+    // Service bound at output 0, always ready, with backlogged inputs
+    ready_percent[0] = 100;
+    ready_percent[1] = 100;
+    min_len = 2;
+    max_len = 24;
+    bound_max_words = max_len;
+    dest_choice = 1;
+    for (int i = 0; i < IN; i++) cfg_quantum[0][12*i+:12] <= 12'($urandom_range(24, 60));
+    run_cycles(2);
+    bound_on = 1'b1;
+    for (int burst = 0; burst < 6; burst++) begin
+      random_packets(60);
+      run_cycles($urandom_range(100, 400));
+    end
+    drain(40000);
+    bound_on = 1'b0;
+    dest_choice = 0;
+    for (int i = 0; i < IN; i++) bound_armed[i] = 1'b0;
+    if (bound_samples < 50) fail($sformatf("only %0d service bound samples", bound_samples));
+    $display("tb_rtr_output: longest wait at output 0 %0d cycles over %0d samples", bound_worst,
+             bound_samples);
 
     // A single error in a multicast word, output 1 behind output 0
     ready_percent[0] = 100;
@@ -1194,6 +1378,15 @@ module tb;
         fail($sformatf(
              "output register copy %0d: %0d fixes counted", copy, seen_tmr_fixes - base_fixes));
     end
+    // Another reader's poisoned flag reaches the held packet
+    @(negedge clk);
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (q_valid[1][e] && q_pkt[1][e] == packets - 1) begin
+        q_poison[1][e] = 1'b1;
+        p_marked[packets-1] = 1'b1;
+      end
+    end
+    if (!p_marked[packets-1]) fail("the held packet has no entry");
     base_fixes = seen_tmr_fixes;
     @(negedge clk);
     g_out[0].u_sched.u_turn.u_copy1.copy_q_r[0]   = ~g_out[0].u_sched.u_turn.u_copy1.copy_q_r[0];
@@ -1277,6 +1470,8 @@ module tb;
       fail($sformatf(
            "%0d uncorrectable counted in all, %0d injected", seen_uncorrectable, double_injected));
     if (seen_tmr_fixes != 5) fail($sformatf("%0d TMR fixes counted, 5 upsets", seen_tmr_fixes));
+    if (drr_switches < 200) fail($sformatf("only %0d turns checked", drr_switches));
+    $display("tb_rtr_output: %0d takes in %0d turns checked", drr_turns, drr_switches);
     $display("tb_rtr_output: %0d packets, %0d and %0d sent, %0d and %0d flushed by the outputs",
              packets, seen_packets[0], seen_packets[1], seen_out_flushed[0], seen_out_flushed[1]);
 
