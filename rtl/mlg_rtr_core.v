@@ -128,6 +128,7 @@ module mlg_rtr_core #(
   wire [IN*OUT-1:0] que_flushed_write;
   wire [IN*PAIR_COUNT_W-1:0] que_uncorrectable;
   wire [IN-1:0] que_empty;
+  wire [IN*RTR_QUEUE_DEPTH-1:0] que_entry_poisoned;
   wire [IN*FIX_W-1:0] que_tmr_fixes;
 
   // The same heads by output, then by queue, for the schedulers
@@ -136,6 +137,7 @@ module mlg_rtr_core #(
   wire [OUT*IN*AW-1:0] sch_head_start;
   wire [OUT*IN*LEN_W-1:0] sch_head_length;
   wire [OUT*IN-1:0] sch_head_poisoned;
+  wire [OUT*IN-1:0] sch_head_pending;
   wire [OUT*IN-1:0] sch_take;
   wire [OUT*FIX_W-1:0] sch_tmr_fixes;
 
@@ -177,9 +179,7 @@ module mlg_rtr_core #(
       // Room, reservations and packet ends between the ingest and its queue
       wire que_room;
       wire [AW-1:0] que_wr_addr;
-      wire ing_reserve;
-      wire ing_unreserve_drop;
-      wire ing_unreserve_end;
+      wire [1:0] ing_reserved;
       wire ing_push;
       wire [LEN_W-1:0] ing_push_length;
       wire [OUT-1:0] ing_push_dest;
@@ -223,79 +223,75 @@ module mlg_rtr_core #(
           .RTR_RING_ADDR_W(RTR_RING_ADDR_W),
           .INPUT_INDEX    (input_index)
       ) u_ingest (
-          .clk               (clk),
-          .rst_n             (rst_n),
-          .rin_tdata         (rin_tdata[input_index*RTR_WORD_W+:RTR_WORD_W]),
-          .rin_tuser         (rin_tuser[input_index]),
-          .rin_tlast         (rin_tlast[input_index]),
-          .rin_tvalid        (rin_tvalid[input_index]),
-          .rin_tready        (rin_tready[input_index]),
-          .cfg_enable        (cfg_in_enable[input_index]),
-          .cfg_max_words     (cfg_max_words[input_index*LEN_W+:LEN_W]),
-          .cfg_default_route (cfg_default_route[input_index*DEST_W+:DEST_W]),
-          .cfg_route_valid   (cfg_route_valid),
-          .cfg_route_apid    (cfg_route_apid),
-          .cfg_route_mask    (cfg_route_mask),
-          .cfg_route_inputs  (cfg_route_inputs),
-          .cfg_route_dest    (cfg_route_dest),
-          .que_room          (que_room),
-          .que_wr_addr       (que_wr_addr),
-          .ing_reserve       (ing_reserve),
-          .ing_unreserve_drop(ing_unreserve_drop),
-          .ing_unreserve_end (ing_unreserve_end),
-          .ing_push          (ing_push),
-          .ing_push_length   (ing_push_length),
-          .ing_push_dest     (ing_push_dest),
-          .ing_rewind        (ing_rewind),
-          .ing_wr_en         (ing_wr_en),
-          .ing_wr_addr       (ing_wr_addr),
-          .ing_wr_data       (ing_wr_data),
-          .ing_count_packet  (ing_count_packet[input_index]),
-          .ing_count_words   (ing_count_words[input_index*LEN_W+:LEN_W]),
-          .ing_drop          (ing_drop[input_index*RTR_DROP_KINDS+:RTR_DROP_KINDS]),
-          .ing_tmr_fixes     (ing_tmr_fixes[input_index*FIX_W+:FIX_W])
+          .clk              (clk),
+          .rst_n            (rst_n),
+          .rin_tdata        (rin_tdata[input_index*RTR_WORD_W+:RTR_WORD_W]),
+          .rin_tuser        (rin_tuser[input_index]),
+          .rin_tlast        (rin_tlast[input_index]),
+          .rin_tvalid       (rin_tvalid[input_index]),
+          .rin_tready       (rin_tready[input_index]),
+          .cfg_enable       (cfg_in_enable[input_index]),
+          .cfg_max_words    (cfg_max_words[input_index*LEN_W+:LEN_W]),
+          .cfg_default_route(cfg_default_route[input_index*DEST_W+:DEST_W]),
+          .cfg_route_valid  (cfg_route_valid),
+          .cfg_route_apid   (cfg_route_apid),
+          .cfg_route_mask   (cfg_route_mask),
+          .cfg_route_inputs (cfg_route_inputs),
+          .cfg_route_dest   (cfg_route_dest),
+          .que_room         (que_room),
+          .que_wr_addr      (que_wr_addr),
+          .ing_reserved     (ing_reserved),
+          .ing_push         (ing_push),
+          .ing_push_length  (ing_push_length),
+          .ing_push_dest    (ing_push_dest),
+          .ing_rewind       (ing_rewind),
+          .ing_wr_en        (ing_wr_en),
+          .ing_wr_addr      (ing_wr_addr),
+          .ing_wr_data      (ing_wr_data),
+          .ing_count_packet (ing_count_packet[input_index]),
+          .ing_count_words  (ing_count_words[input_index*LEN_W+:LEN_W]),
+          .ing_drop         (ing_drop[input_index*RTR_DROP_KINDS+:RTR_DROP_KINDS]),
+          .ing_tmr_fixes    (ing_tmr_fixes[input_index*FIX_W+:FIX_W])
       );
 
       mlg_rtr_queue #(
           .RTR_OUTPUTS    (RTR_OUTPUTS),
           .RTR_RING_ADDR_W(RTR_RING_ADDR_W)
       ) u_queue (
-          .clk               (clk),
-          .rst_n             (rst_n),
-          .cfg_max_words     (cfg_max_words[input_index*LEN_W+:LEN_W]),
-          .ing_reserve       (ing_reserve),
-          .ing_unreserve_drop(ing_unreserve_drop),
-          .ing_unreserve_end (ing_unreserve_end),
-          .ing_push          (ing_push),
-          .ing_push_length   (ing_push_length),
-          .ing_push_dest     (ing_push_dest),
-          .ing_rewind        (ing_rewind),
-          .ing_wr_en         (ing_wr_en),
-          .que_room          (que_room),
-          .que_wr_addr       (que_wr_addr),
-          .sch_take          (que_take),
-          .out_done          (que_done),
-          .out_done_index    (out_done_index),
-          .out_closed        (out_closed),
-          .out_poison_set    (que_poison_set),
-          .out_poison_index  (out_poison_index),
-          .wlk_poison_set    (wlk_poison_set),
-          .wlk_poison_index  (wlk_poison_index),
-          .que_head_valid    (que_head_valid[input_index*OUT+:OUT]),
-          .que_head_index    (que_head_index[input_index*OUT*QI_W+:OUT*QI_W]),
-          .que_head_start    (que_head_start[input_index*OUT*AW+:OUT*AW]),
-          .que_head_length   (que_head_length[input_index*OUT*LEN_W+:OUT*LEN_W]),
-          .que_head_poisoned (que_head_poisoned[input_index*OUT+:OUT]),
-          .que_flushed       (que_flushed[input_index*OUT+:OUT]),
-          .que_flushed_write (que_flushed_write[input_index*OUT+:OUT]),
-          .que_uncorrectable (que_uncorrectable[input_index*PAIR_COUNT_W+:PAIR_COUNT_W]),
-          .que_entry_valid   (que_entry_valid),
-          .que_entry_start   (que_entry_start),
-          .que_entry_length  (que_entry_length),
-          .que_release_index (que_release_index),
-          .que_tail_index    (),
-          .que_empty         (que_empty[input_index]),
-          .que_tmr_fixes     (que_tmr_fixes[input_index*FIX_W+:FIX_W])
+          .clk              (clk),
+          .rst_n            (rst_n),
+          .cfg_max_words    (cfg_max_words[input_index*LEN_W+:LEN_W]),
+          .ing_reserved     (ing_reserved),
+          .ing_push         (ing_push),
+          .ing_push_length  (ing_push_length),
+          .ing_push_dest    (ing_push_dest),
+          .ing_rewind       (ing_rewind),
+          .ing_wr_en        (ing_wr_en),
+          .que_room         (que_room),
+          .que_wr_addr      (que_wr_addr),
+          .sch_take         (que_take),
+          .out_done         (que_done),
+          .out_done_index   (out_done_index),
+          .out_closed       (out_closed),
+          .out_poison_set   (que_poison_set),
+          .out_poison_index (out_poison_index),
+          .wlk_poison_set   (wlk_poison_set),
+          .wlk_poison_index (wlk_poison_index),
+          .que_head_valid   (que_head_valid[input_index*OUT+:OUT]),
+          .que_head_index   (que_head_index[input_index*OUT*QI_W+:OUT*QI_W]),
+          .que_head_start   (que_head_start[input_index*OUT*AW+:OUT*AW]),
+          .que_head_length  (que_head_length[input_index*OUT*LEN_W+:OUT*LEN_W]),
+          .que_head_poisoned(que_head_poisoned[input_index*OUT+:OUT]),
+          .que_flushed      (que_flushed[input_index*OUT+:OUT]),
+          .que_flushed_write(que_flushed_write[input_index*OUT+:OUT]),
+          .que_uncorrectable(que_uncorrectable[input_index*PAIR_COUNT_W+:PAIR_COUNT_W]),
+          .que_entry_valid  (que_entry_valid),
+          .que_entry_start  (que_entry_start),
+          .que_entry_length (que_entry_length),
+          .que_release_index(que_release_index),
+          .que_tail_index   (),
+          .que_empty        (que_empty[input_index]),
+          .que_tmr_fixes    (que_tmr_fixes[input_index*FIX_W+:FIX_W])
       );
 
       mlg_rtr_walk #(
@@ -347,6 +343,11 @@ module mlg_rtr_core #(
     end
   endgenerate
 
+  // The queues do not show the pending state of their send pointers or
+  // their entries' poisoned flags, so the schedulers and outputs see zero.
+  assign sch_head_pending   = {(OUT * IN) {1'b0}};
+  assign que_entry_poisoned = {(IN * RTR_QUEUE_DEPTH) {1'b0}};
+
   // Queue heads regrouped by output
   generate
     for (output_index = 0; output_index < OUT; output_index = output_index + 1) begin : g_heads
@@ -386,6 +387,7 @@ module mlg_rtr_core #(
           .que_head_start   (sch_head_start[output_index*IN*AW+:IN*AW]),
           .que_head_length  (sch_head_length[output_index*IN*LEN_W+:IN*LEN_W]),
           .que_head_poisoned(sch_head_poisoned[output_index*IN+:IN]),
+          .que_head_pending (sch_head_pending[output_index*IN+:IN]),
           .cfg_quantum      (cfg_quantum[output_index*IN*RTR_QUANTUM_W+:IN*RTR_QUANTUM_W]),
           .out_closed       (out_closed[output_index]),
           .out_next_take    (out_next_take),
@@ -414,6 +416,7 @@ module mlg_rtr_core #(
           .sch_next_length   (sch_next_length),
           .sch_next_poisoned (sch_next_poisoned),
           .out_next_take     (out_next_take),
+          .que_entry_poisoned(que_entry_poisoned),
           .out_rd_en         (out_rd_en[output_index*IN+:IN]),
           .out_rd_addr       (out_rd_addr[output_index*AW+:AW]),
           .ring_rd_data      (ring_rd_data),
