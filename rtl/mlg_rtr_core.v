@@ -124,6 +124,7 @@ module mlg_rtr_core #(
   wire [IN*OUT*AW-1:0] que_head_start;
   wire [IN*OUT*LEN_W-1:0] que_head_length;
   wire [IN*OUT-1:0] que_head_poisoned;
+  wire [IN*OUT-1:0] que_head_pending;
   wire [IN*OUT-1:0] que_flushed;
   wire [IN*OUT-1:0] que_flushed_write;
   wire [IN*PAIR_COUNT_W-1:0] que_uncorrectable;
@@ -258,40 +259,42 @@ module mlg_rtr_core #(
           .RTR_OUTPUTS    (RTR_OUTPUTS),
           .RTR_RING_ADDR_W(RTR_RING_ADDR_W)
       ) u_queue (
-          .clk              (clk),
-          .rst_n            (rst_n),
-          .cfg_max_words    (cfg_max_words[input_index*LEN_W+:LEN_W]),
-          .ing_reserved     (ing_reserved),
-          .ing_push         (ing_push),
-          .ing_push_length  (ing_push_length),
-          .ing_push_dest    (ing_push_dest),
-          .ing_rewind       (ing_rewind),
-          .ing_wr_en        (ing_wr_en),
-          .que_room         (que_room),
-          .que_wr_addr      (que_wr_addr),
-          .sch_take         (que_take),
-          .out_done         (que_done),
-          .out_done_index   (out_done_index),
-          .out_closed       (out_closed),
-          .out_poison_set   (que_poison_set),
-          .out_poison_index (out_poison_index),
-          .wlk_poison_set   (wlk_poison_set),
-          .wlk_poison_index (wlk_poison_index),
-          .que_head_valid   (que_head_valid[input_index*OUT+:OUT]),
-          .que_head_index   (que_head_index[input_index*OUT*QI_W+:OUT*QI_W]),
-          .que_head_start   (que_head_start[input_index*OUT*AW+:OUT*AW]),
-          .que_head_length  (que_head_length[input_index*OUT*LEN_W+:OUT*LEN_W]),
-          .que_head_poisoned(que_head_poisoned[input_index*OUT+:OUT]),
-          .que_flushed      (que_flushed[input_index*OUT+:OUT]),
-          .que_flushed_write(que_flushed_write[input_index*OUT+:OUT]),
-          .que_uncorrectable(que_uncorrectable[input_index*PAIR_COUNT_W+:PAIR_COUNT_W]),
-          .que_entry_valid  (que_entry_valid),
-          .que_entry_start  (que_entry_start),
-          .que_entry_length (que_entry_length),
-          .que_release_index(que_release_index),
-          .que_tail_index   (),
-          .que_empty        (que_empty[input_index]),
-          .que_tmr_fixes    (que_tmr_fixes[input_index*FIX_W+:FIX_W])
+          .clk               (clk),
+          .rst_n             (rst_n),
+          .cfg_max_words     (cfg_max_words[input_index*LEN_W+:LEN_W]),
+          .ing_reserved      (ing_reserved),
+          .ing_push          (ing_push),
+          .ing_push_length   (ing_push_length),
+          .ing_push_dest     (ing_push_dest),
+          .ing_rewind        (ing_rewind),
+          .ing_wr_en         (ing_wr_en),
+          .que_room          (que_room),
+          .que_wr_addr       (que_wr_addr),
+          .sch_take          (que_take),
+          .out_done          (que_done),
+          .out_done_index    (out_done_index),
+          .out_closed        (out_closed),
+          .out_poison_set    (que_poison_set),
+          .out_poison_index  (out_poison_index),
+          .wlk_poison_set    (wlk_poison_set),
+          .wlk_poison_index  (wlk_poison_index),
+          .que_head_valid    (que_head_valid[input_index*OUT+:OUT]),
+          .que_head_index    (que_head_index[input_index*OUT*QI_W+:OUT*QI_W]),
+          .que_head_start    (que_head_start[input_index*OUT*AW+:OUT*AW]),
+          .que_head_length   (que_head_length[input_index*OUT*LEN_W+:OUT*LEN_W]),
+          .que_head_poisoned (que_head_poisoned[input_index*OUT+:OUT]),
+          .que_head_pending  (que_head_pending[input_index*OUT+:OUT]),
+          .que_flushed       (que_flushed[input_index*OUT+:OUT]),
+          .que_flushed_write (que_flushed_write[input_index*OUT+:OUT]),
+          .que_uncorrectable (que_uncorrectable[input_index*PAIR_COUNT_W+:PAIR_COUNT_W]),
+          .que_entry_valid   (que_entry_valid),
+          .que_entry_start   (que_entry_start),
+          .que_entry_length  (que_entry_length),
+          .que_entry_poisoned(que_entry_poisoned[input_index*RTR_QUEUE_DEPTH+:RTR_QUEUE_DEPTH]),
+          .que_release_index (que_release_index),
+          .que_tail_index    (),
+          .que_empty         (que_empty[input_index]),
+          .que_tmr_fixes     (que_tmr_fixes[input_index*FIX_W+:FIX_W])
       );
 
       mlg_rtr_walk #(
@@ -343,11 +346,6 @@ module mlg_rtr_core #(
     end
   endgenerate
 
-  // The queues do not show the pending state of their send pointers or
-  // their entries' poisoned flags, so the schedulers and outputs see zero.
-  assign sch_head_pending   = {(OUT * IN) {1'b0}};
-  assign que_entry_poisoned = {(IN * RTR_QUEUE_DEPTH) {1'b0}};
-
   // Queue heads regrouped by output
   generate
     for (output_index = 0; output_index < OUT; output_index = output_index + 1) begin : g_heads
@@ -360,6 +358,7 @@ module mlg_rtr_core #(
         assign sch_head_start[BY_OUTPUT*AW+:AW] = que_head_start[BY_QUEUE*AW+:AW];
         assign sch_head_length[BY_OUTPUT*LEN_W+:LEN_W] = que_head_length[BY_QUEUE*LEN_W+:LEN_W];
         assign sch_head_poisoned[BY_OUTPUT] = que_head_poisoned[BY_QUEUE];
+        assign sch_head_pending[BY_OUTPUT] = que_head_pending[BY_QUEUE];
       end
     end
   endgenerate

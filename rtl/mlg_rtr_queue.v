@@ -32,12 +32,14 @@ module mlg_rtr_queue #(
     que_head_start,
     que_head_length,
     que_head_poisoned,
+    que_head_pending,
     que_flushed,
     que_flushed_write,
     que_uncorrectable,
     que_entry_valid,
     que_entry_start,
     que_entry_length,
+    que_entry_poisoned,
     que_release_index,
     que_tail_index,
     que_empty,
@@ -106,6 +108,7 @@ module mlg_rtr_queue #(
   output wire [OUT*AW-1:0] que_head_start;
   output wire [OUT*LEN_W-1:0] que_head_length;
   output wire [OUT-1:0] que_head_poisoned;
+  output wire [OUT-1:0] que_head_pending;
   output wire [OUT-1:0] que_flushed;
   output wire [OUT-1:0] que_flushed_write;
   output wire [1:0] que_uncorrectable;
@@ -114,6 +117,7 @@ module mlg_rtr_queue #(
   output wire [DEPTH-1:0] que_entry_valid;
   output wire [DEPTH*AW-1:0] que_entry_start;
   output wire [DEPTH*LEN_W-1:0] que_entry_length;
+  output wire [DEPTH-1:0] que_entry_poisoned;
   output wire [INDEX_W-1:0] que_release_index;
   output wire [INDEX_W-1:0] que_tail_index;
   output wire que_empty;
@@ -231,6 +235,20 @@ module mlg_rtr_queue #(
       // An entry written while the output was closed was counted then
       assign que_flushed_now[out] = que_sweep[out] & que_for_out & ~que_done_out;
 
+      // Entries from the send pointer up to the tail that still wait for
+      // this output. The scheduler holds a turn on this while the pointer
+      // passes over other outputs' entries.
+      wire [QPTR_W-1:0] que_ahead = que_tail - que_send_ptr;
+      wire [ DEPTH-1:0] que_wanted;
+
+      for (entry = 0; entry < DEPTH; entry = entry + 1) begin : g_wanted
+        localparam [INDEX_W-1:0] ENTRY_INDEX = entry;
+        wire [INDEX_W-1:0] que_offset = ENTRY_INDEX - que_send_index;
+        assign que_wanted[entry] = que_valid[entry] & que_dest[entry*OUT+out] &
+            ~que_done[entry*OUT+out] & ({1'b0, que_offset} < que_ahead);
+      end
+
+      assign que_head_pending[out] = |que_wanted;
       assign que_head_valid[out] = que_waiting;
       assign que_head_index[out*INDEX_W+:INDEX_W] = que_send_index;
       assign que_head_start[out*AW+:AW] = que_start[que_send_index*AW+:AW];
@@ -405,6 +423,7 @@ module mlg_rtr_queue #(
   assign que_entry_valid = que_valid;
   assign que_entry_start = que_start;
   assign que_entry_length = que_length;
+  assign que_entry_poisoned = que_poisoned;
   assign que_release_index = que_head_index_now;
   assign que_tail_index = que_tail_index_now;
   assign que_empty = (que_valid_count == {QPTR_W{1'b0}}) & (ing_reserved == {RESERVED_W{1'b0}});

@@ -23,6 +23,7 @@ module mlg_rtr_queue_chk #(
     input logic                que_release,
     input logic [     OUT-1:0] que_advance,
     input logic [     OUT-1:0] que_head_valid,
+    input logic [     OUT-1:0] que_head_pending,
     input logic [     OUT-1:0] sch_take,
     input logic [     OUT-1:0] out_closed,
     input logic [         1:0] que_uncorrectable,
@@ -96,6 +97,14 @@ module mlg_rtr_queue_chk #(
       assert property (sch_take[o] && !out_closed[o] |-> que_head_valid[o] && que_advance[o]);
       c_sweep :
       cover property (out_closed[o] && que_advance[o]);
+
+      // A head is a pending packet, and a pointer with nothing ahead has none
+      a_head_pending :
+      assert property (que_head_valid[o] |-> que_head_pending[o]);
+      a_pending_ahead :
+      assert property (que_head_pending[o] |-> que_send[o*5+:5] != que_tail);
+      c_pending_passing :
+      cover property (que_head_pending[o] && !que_head_valid[o] && que_advance[o]);
     end
   endgenerate
 
@@ -133,6 +142,7 @@ bind mlg_rtr_queue mlg_rtr_queue_chk #(
     .que_release      (que_release),
     .que_advance      (que_advance),
     .que_head_valid   (que_head_valid),
+    .que_head_pending (que_head_pending),
     .sch_take         (sch_take),
     .out_closed       (out_closed),
     .que_uncorrectable(que_uncorrectable),

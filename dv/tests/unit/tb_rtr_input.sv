@@ -88,12 +88,14 @@ module tb;
   wire [OUT*AW-1:0] que_head_start;
   wire [OUT*9-1:0] que_head_length;
   wire [OUT-1:0] que_head_poisoned;
+  wire [OUT-1:0] que_head_pending;
   wire [OUT-1:0] que_flushed;
   wire [OUT-1:0] que_flushed_write;
   wire [1:0] que_uncorrectable;
   wire [15:0] que_entry_valid;
   wire [16*AW-1:0] que_entry_start;
   wire [16*9-1:0] que_entry_length;
+  wire [15:0] que_entry_poisoned;
   wire [3:0] que_release_index;
   wire [3:0] que_tail_index;
   wire que_empty;
@@ -141,40 +143,42 @@ module tb;
       .RTR_OUTPUTS    (OUT),
       .RTR_RING_ADDR_W(AW)
   ) u_queue (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .cfg_max_words    (cfg_max_words),
-      .ing_reserved     (ing_reserved),
-      .ing_push         (ing_push),
-      .ing_push_length  (ing_push_length),
-      .ing_push_dest    (ing_push_dest),
-      .ing_rewind       (ing_rewind),
-      .ing_wr_en        (ing_wr_en),
-      .que_room         (que_room),
-      .que_wr_addr      (que_wr_addr),
-      .sch_take         (sch_take),
-      .out_done         (out_done),
-      .out_done_index   (out_done_index),
-      .out_closed       (out_closed),
-      .out_poison_set   (out_poison_set),
-      .out_poison_index (out_poison_index),
-      .wlk_poison_set   (wlk_poison_set),
-      .wlk_poison_index (wlk_poison_index),
-      .que_head_valid   (que_head_valid),
-      .que_head_index   (que_head_index),
-      .que_head_start   (que_head_start),
-      .que_head_length  (que_head_length),
-      .que_head_poisoned(que_head_poisoned),
-      .que_flushed      (que_flushed),
-      .que_flushed_write(que_flushed_write),
-      .que_uncorrectable(que_uncorrectable),
-      .que_entry_valid  (que_entry_valid),
-      .que_entry_start  (que_entry_start),
-      .que_entry_length (que_entry_length),
-      .que_release_index(que_release_index),
-      .que_tail_index   (que_tail_index),
-      .que_empty        (que_empty),
-      .que_tmr_fixes    (que_tmr_fixes)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cfg_max_words     (cfg_max_words),
+      .ing_reserved      (ing_reserved),
+      .ing_push          (ing_push),
+      .ing_push_length   (ing_push_length),
+      .ing_push_dest     (ing_push_dest),
+      .ing_rewind        (ing_rewind),
+      .ing_wr_en         (ing_wr_en),
+      .que_room          (que_room),
+      .que_wr_addr       (que_wr_addr),
+      .sch_take          (sch_take),
+      .out_done          (out_done),
+      .out_done_index    (out_done_index),
+      .out_closed        (out_closed),
+      .out_poison_set    (out_poison_set),
+      .out_poison_index  (out_poison_index),
+      .wlk_poison_set    (wlk_poison_set),
+      .wlk_poison_index  (wlk_poison_index),
+      .que_head_valid    (que_head_valid),
+      .que_head_index    (que_head_index),
+      .que_head_start    (que_head_start),
+      .que_head_length   (que_head_length),
+      .que_head_poisoned (que_head_poisoned),
+      .que_head_pending  (que_head_pending),
+      .que_flushed       (que_flushed),
+      .que_flushed_write (que_flushed_write),
+      .que_uncorrectable (que_uncorrectable),
+      .que_entry_valid   (que_entry_valid),
+      .que_entry_start   (que_entry_start),
+      .que_entry_length  (que_entry_length),
+      .que_entry_poisoned(que_entry_poisoned),
+      .que_release_index (que_release_index),
+      .que_tail_index    (que_tail_index),
+      .que_empty         (que_empty),
+      .que_tmr_fixes     (que_tmr_fixes)
   );
 
   // Ring, written on port A only
@@ -560,6 +564,44 @@ module tb;
     strict_room  = (strict_entries < DEPTH) && (strict_words + half <= RING_DEPTH);
   endtask
 
+  // A packet waits for output o from its write until the output takes it or
+  // a close marks it. One written while the output was closed never waits,
+  // one seen closed may have been marked already, and one seen through a
+  // long close has been.
+  int passing_cycles[OUT];
+
+  task automatic check_pending();
+    for (int o = 0; o < OUT; o++) begin
+      bit must_wait = 1'b0;
+      bit may_wait = 1'b0;
+      for (int id = o_next[o]; id < push_count; id++) begin
+        if (p_dest[id][o] && !p_finished[id][o] && !p_closed_at_push[id][o] &&
+            !p_long_close[id][o]) begin
+          may_wait = 1'b1;
+          if (!p_closed_seen[id][o]) must_wait = 1'b1;
+        end
+      end
+      if (must_wait && !que_head_pending[o])
+        fail($sformatf("output %0d: a packet waits but none is pending", o));
+      if (que_head_pending[o] && !may_wait)
+        fail($sformatf("output %0d: pending with no packet waiting", o));
+      if (que_head_valid[o] && !que_head_pending[o])
+        fail($sformatf("output %0d: a head that is not pending", o));
+      if (que_head_pending[o] && !que_head_valid[o]) passing_cycles[o]++;
+    end
+
+    // Poisoned flags of the valid entries
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      if (que_entry_valid[entry] && que_entry_poisoned[entry] !== p_poisoned[slot_packet[entry]])
+        fail($sformatf(
+             "entry %0d poisoned %0b, expected %0b",
+             entry,
+             que_entry_poisoned[entry],
+             p_poisoned[slot_packet[entry]]
+             ));
+    end
+  endtask
+
   // Monitor and drivers
   bit accepted_now;
   beat_t beat_now;
@@ -574,6 +616,7 @@ module tb;
       beat_now.data = rin_tdata;
       beat_now.user = rin_tuser;
       beat_now.last = rin_tlast;
+      check_pending();
 
       // Admission against the model, between packets
       if (cfg_enable && m_enable_before && m_state != M_PACKET) begin
@@ -832,6 +875,7 @@ module tb;
       o_skipped[o] = 0;
       o_flushed[o] = 0;
       o_closed_run[o] = 0;
+      passing_cycles[o] = 0;
     end
 
     // Reset from the random start state
@@ -996,6 +1040,26 @@ module tb;
     run_cycles(60);
     if (beats.size() != 0) fail("second short packet not taken after a release");
     drain("short packets");
+
+    // Output 0 takes the head that both outputs want, and its pointer then
+    // passes over packets for output 1 while one for output 0 waits behind
+    // them. The packet stays pending all the while.
+    if (OUT > 1) begin
+      hold_outputs();
+      send_good('h300, 4);
+      for (int count = 0; count < 6; count++) send_good('h200, 2);
+      send_good('h100, 3);
+      wait_sent();
+      run_cycles(20);
+      if (!que_head_valid[0]) fail("no head for output 0 before the take");
+      passing_cycles[0] = 0;
+      take_percent[0]   = 100;
+      run_cycles(40);
+      if (passing_cycles[0] == 0) fail("output 0 never passed over packets for output 1");
+      if (passing_cycles[0] > 3 * 6)
+        fail($sformatf("output 0 took %0d cycles to pass six entries", passing_cycles[0]));
+      drain("pending behind another output");
+    end
 
     // Full ring: the ring holds RING_DEPTH / 128 largest packets, the next waits
     hold_outputs();
