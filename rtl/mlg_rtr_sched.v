@@ -2,10 +2,11 @@
 // registered, and whenever the choice register is empty and the output is
 // open we take one head in the next cycle: the turn input's head while it
 // fits its deficit, else the head of the next input in order that has a
-// packet waiting, which starts a new turn with a full quantum. An input whose
-// queue still passes over other outputs' entries has a packet pending but no
-// head yet, and then we wait for it rather than skip its turn. The choice
-// waits in the register until the output starts or abandons it.
+// packet waiting, which starts a new turn and adds its quantum to what that
+// input kept from its last turn. An input whose queue still passes over
+// other outputs' entries has a packet pending but no head yet, and then we
+// wait for it rather than skip its turn. The choice waits in the register
+// until the output starts or abandons it.
 module mlg_rtr_sched #(
     parameter RTR_INPUTS = 4,
     parameter RTR_RING_ADDR_W = 9
@@ -37,7 +38,10 @@ module mlg_rtr_sched #(
   localparam INDEX_W = RTR_QUEUE_INDEX_W;
   localparam LENGTH_W = RTR_LENGTH_W;
   localparam ADDR_W = RTR_RING_ADDR_W;
-  localparam TURN_W = INPUT_W + RTR_QUANTUM_W;
+  localparam TURN_W = INPUT_W + 1;
+  // A kept deficit is below the next packet's length, so a new turn can
+  // reach the quantum plus that length
+  localparam DEFICIT_W = RTR_QUANTUM_W + 1;
   localparam CHOICE_W = 1 + INPUT_W + INDEX_W + ADDR_W + LENGTH_W + 1;
   localparam integer LAST_INPUT_VALUE = RTR_INPUTS - 1;
   localparam [INPUT_W-1:0] LAST_INPUT = LAST_INPUT_VALUE[INPUT_W-1:0];
@@ -48,7 +52,8 @@ module mlg_rtr_sched #(
   localparam [SETTLE_W-1:0] SETTLE_CYCLES = 2'd1;
   localparam FIX_TURN = 0;
   localparam FIX_CHOICE = 1;
-  localparam FIXES = 2;
+  localparam FIX_DEFICIT0 = 2;
+  localparam FIXES = FIX_DEFICIT0 + RTR_INPUTS;
 
   input wire clk;
   input wire rst_n;
@@ -115,10 +120,10 @@ module mlg_rtr_sched #(
     end
   endgenerate
 
-  // Turn and deficit of the turn input. Every other input's deficit is zero.
+  // Turn: the turn input and whether its turn runs
   wire [TURN_W-1:0] sch_turn_state;
-  wire [INPUT_W-1:0] sch_turn_q = sch_turn_state[TURN_W-1:RTR_QUANTUM_W];
-  wire [RTR_QUANTUM_W-1:0] sch_deficit_q = sch_turn_state[RTR_QUANTUM_W-1:0];
+  wire [INPUT_W-1:0] sch_turn_q = sch_turn_state[TURN_W-1:1];
+  wire sch_turn_active = sch_turn_state[0];
   wire [FIXES-1:0] sch_fix;
 
   // Choice register
@@ -129,14 +134,48 @@ module mlg_rtr_sched #(
   reg [SETTLE_W-1:0] sch_settle_r;
   wire sch_decide = ~sch_choice_valid & ~out_closed & (sch_settle_r == {SETTLE_W{1'b0}});
 
-  // Turn input's head against its deficit. A turn runs while its deficit is
-  // not zero.
+  // Deficit of every input, and each input's head against it. The sums are
+  // formed per input, ahead of the choice, to keep the muxes out of the
+  // adders.
+  wire [RTR_INPUTS*DEFICIT_W-1:0] sch_deficit_q;
+  wire [RTR_MAX_INPUTS-1:0] sch_fits_all;
+  wire [RTR_INPUTS*DEFICIT_W-1:0] sch_spent;
+  wire [RTR_INPUTS*DEFICIT_W-1:0] sch_fresh;
+
+  genvar input_index;
+  generate
+    for (
+        input_index = 0; input_index < RTR_MAX_INPUTS; input_index = input_index + 1
+    ) begin : g_fits
+      if (input_index < RTR_INPUTS) begin : g_used
+        wire [DEFICIT_W-1:0] sch_deficit = sch_deficit_q[input_index*DEFICIT_W+:DEFICIT_W];
+        wire [DEFICIT_W-1:0] sch_length = {
+          {(DEFICIT_W - LENGTH_W) {1'b0}}, sch_head_length_s1[input_index*LENGTH_W+:LENGTH_W]
+        };
+        wire [DEFICIT_W-1:0] sch_grant = sch_deficit + {
+          1'b0, cfg_quantum[input_index*RTR_QUANTUM_W+:RTR_QUANTUM_W]
+        };
+
+        assign sch_fits_all[input_index] = sch_length <= sch_deficit;
+        assign sch_spent[input_index*DEFICIT_W+:DEFICIT_W] = sch_deficit - sch_length;
+
+        // A head longer than a fresh quantum cannot pass the register checks.
+        // It is still sent, alone in its turn, so that no input can stall.
+        assign sch_fresh[input_index*DEFICIT_W+:DEFICIT_W] = sch_length <= sch_grant ?
+            sch_grant - sch_length : {DEFICIT_W{1'b0}};
+      end else begin : g_unused
+        assign sch_fits_all[input_index] = 1'b0;
+      end
+    end
+  endgenerate
+
+  // The turn goes on while the turn input's head fits its deficit, and waits
+  // while that input has a packet pending but no head shown yet
   wire sch_turn_shown = sch_head_valid_all[sch_turn_q];
-  wire sch_turn_running = sch_deficit_q != {RTR_QUANTUM_W{1'b0}};
-  wire [LENGTH_W-1:0] sch_turn_length = sch_head_length_s1[sch_turn_q*LENGTH_W+:LENGTH_W];
-  wire sch_continue = sch_turn_shown &
-      ({{(RTR_QUANTUM_W - LENGTH_W) {1'b0}}, sch_turn_length} <= sch_deficit_q);
-  wire sch_turn_hold = sch_turn_running & sch_waiting_all[sch_turn_q] & ~sch_turn_shown;
+  wire sch_turn_waiting = sch_waiting_all[sch_turn_q];
+  wire sch_continue = sch_turn_active & sch_turn_shown & sch_fits_all[sch_turn_q];
+  wire sch_turn_hold = sch_turn_active & sch_turn_waiting & ~sch_turn_shown;
+  wire sch_turn_end = sch_decide & sch_turn_active & ~sch_continue & ~sch_turn_hold;
 
   // Next input in order after the turn input with a packet waiting, the turn
   // input itself last
@@ -162,38 +201,46 @@ module mlg_rtr_sched #(
   end
 
   // Decision: go on with the turn, wait for a head that is still pending,
-  // or start the next turn
+  // or start the next turn once the next input's head is shown
   wire sch_found_shown = sch_head_valid_all[sch_found_input];
-  wire sch_take_any = sch_decide & ~sch_turn_hold & (sch_continue | (sch_found & sch_found_shown));
+  wire sch_start = sch_decide & ~sch_continue & ~sch_turn_hold & sch_found & sch_found_shown;
+  wire sch_take_any = (sch_decide & sch_continue) | sch_start;
   wire [INPUT_W-1:0] sch_pick = sch_continue ? sch_turn_q : sch_found_input;
   wire [LENGTH_W-1:0] sch_pick_length = sch_head_length_s1[sch_pick*LENGTH_W+:LENGTH_W];
-  wire [RTR_QUANTUM_W-1:0] sch_pick_length_wide = {
-    {(RTR_QUANTUM_W - LENGTH_W) {1'b0}}, sch_pick_length
-  };
-  wire [RTR_QUANTUM_W-1:0] sch_quantum = cfg_quantum[sch_found_input*RTR_QUANTUM_W+:RTR_QUANTUM_W];
 
-  // A head longer than a fresh quantum cannot pass the register checks. It
-  // is still sent, alone in its turn, so that no input can stall.
-  reg [RTR_QUANTUM_W-1:0] sch_deficit_next;
+  // Deficits. A turn that ends with a packet still waiting keeps what is
+  // left, one that ends with nothing waiting drops it. A new turn adds the
+  // quantum to what the input kept, also when the input follows itself.
+  generate
+    for (input_index = 0; input_index < RTR_INPUTS; input_index = input_index + 1) begin : g_deficit
+      wire sch_spend = sch_decide & sch_continue & (sch_turn_q == input_index);
+      wire sch_grant_here = sch_start & (sch_found_input == input_index);
+      wire sch_drop = sch_turn_end & ~sch_turn_waiting & (sch_turn_q == input_index);
+      wire [DEFICIT_W-1:0] sch_deficit_next = sch_grant_here ?
+          sch_fresh[input_index*DEFICIT_W+:DEFICIT_W] :
+          sch_spend ? sch_spent[input_index*DEFICIT_W+:DEFICIT_W] : {DEFICIT_W{1'b0}};
 
-  always @(*) begin
-    if (sch_continue) begin
-      sch_deficit_next = sch_deficit_q - sch_pick_length_wide;
-    end else if (sch_quantum >= sch_pick_length_wide) begin
-      sch_deficit_next = sch_quantum - sch_pick_length_wide;
-    end else begin
-      sch_deficit_next = {RTR_QUANTUM_W{1'b0}};
+      mlg_tmr_reg #(
+          .WIDTH      (DEFICIT_W),
+          .RESET_VALUE({DEFICIT_W{1'b0}})
+      ) u_deficit (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .tmr_wr_en  (sch_spend | sch_grant_here | sch_drop),
+          .tmr_wr_data(sch_deficit_next),
+          .tmr_q      (sch_deficit_q[input_index*DEFICIT_W+:DEFICIT_W]),
+          .tmr_fix    (sch_fix[FIX_DEFICIT0+input_index])
+      );
     end
-  end
+  endgenerate
 
-  // The turn ends with a zero deficit when nothing fits or nothing waits
+  // A decision without a take leaves no turn running
   wire sch_turn_wr_en = sch_decide & ~sch_turn_hold;
-  wire [TURN_W-1:0] sch_turn_wr_data = sch_take_any ? {sch_pick, sch_deficit_next} :
-      {sch_turn_q, {RTR_QUANTUM_W{1'b0}}};
+  wire [TURN_W-1:0] sch_turn_wr_data = sch_take_any ? {sch_pick, 1'b1} : {sch_turn_q, 1'b0};
 
   mlg_tmr_reg #(
       .WIDTH      (TURN_W),
-      .RESET_VALUE({LAST_INPUT, {RTR_QUANTUM_W{1'b0}}})
+      .RESET_VALUE({LAST_INPUT, 1'b0})
   ) u_turn (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -235,7 +282,6 @@ module mlg_rtr_sched #(
     end
   end
 
-  genvar input_index;
   generate
     for (input_index = 0; input_index < RTR_INPUTS; input_index = input_index + 1) begin : g_take
       assign sch_take[input_index] = sch_take_any & (sch_pick == input_index);
@@ -244,12 +290,21 @@ module mlg_rtr_sched #(
 
   // TMR corrections
   reg [7:0] sch_tmr_fixes_r;
+  reg [7:0] sch_fix_count;
+  integer fix;
+
+  always @(*) begin
+    sch_fix_count = 8'd0;
+    for (fix = 0; fix < FIXES; fix = fix + 1) begin
+      sch_fix_count = sch_fix_count + {7'd0, sch_fix[fix]};
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sch_tmr_fixes_r <= 8'd0;
     end else begin
-      sch_tmr_fixes_r <= {7'd0, sch_fix[FIX_TURN]} + {7'd0, sch_fix[FIX_CHOICE]};
+      sch_tmr_fixes_r <= sch_fix_count;
     end
   end
 

@@ -283,8 +283,14 @@ module tb;
   reg [IN-1:0] seen_pending[OUT];
   reg [IN*9-1:0] seen_length[OUT];
   int drr_turn[OUT];
-  int drr_deficit[OUT];
+  bit drr_active[OUT];
+  int drr_deficit[OUT][IN];
   int drr_turns = 0;
+  int drr_mismatches = 0;
+  int drr_deficit_worst = 0;
+  // Long-run shares of backlogged inputs at output 0
+  bit share_on = 1'b0;
+  int share_words[IN];
   // Service bound: the cycle from which input i waits at output 0
   bit bound_on = 1'b0;
   bit bound_armed[IN];
@@ -388,6 +394,14 @@ module tb;
     return 1'b0;
   endfunction
 
+  // Every input still has packets to queue, so its queue stays full
+  function automatic bit backlogged();
+    for (int i = 0; i < IN; i++) begin
+      if (pending[i].size() == 0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   // The oldest packet of input i that waits for output o and is not taken
   function automatic int waiting_packet(int o, int i);
     for (int k = q_send[o][i]; k < q_count[i]; k++) begin
@@ -401,31 +415,34 @@ module tb;
 
   // Service bound of input i at output 0 with the output always ready: the
   // choice pipeline, four packets already taken and one turn of every other
-  // input, with the idle cycle of each odd packet
+  // input, with the idle cycle of each odd packet. A turn can send the
+  // quantum and what the input kept from its last turn.
   function automatic int service_bound(int i);
     int limit;
     limit = 7 + 4 * (bound_max_words + bound_max_words % 2);
     for (int j = 0; j < IN; j++) begin
-      if (j != i) limit += int'(cfg_quantum[0][12*j+:12]) + int'(cfg_quantum[0][12*j+:12]) / 3;
+      int most;
+      most = int'(cfg_quantum[0][12*j+:12]) + bound_max_words - 1;
+      if (j != i) limit += most + most / 3;
     end
     return limit;
   endfunction
 
   // Deficit round robin, as specified, against the heads that the scheduler
-  // saw in the cycle before its take
+  // saw in the cycle before its take. The turn has ended by the time another
+  // input takes.
   task automatic check_turn(input int o, input int i, input int length);
     int quantum;
-    bit fits;
+    int grant;
     quantum = cfg_quantum[o][12*i+:12];
-    fits = seen_valid[o][drr_turn[o]] && drr_deficit[o] >= int'(seen_length[o][9*drr_turn[o]+:9]);
-    if (i == drr_turn[o] && drr_deficit[o] >= length && drr_deficit[o] > 0) begin
-      drr_deficit[o] -= length;
+    if (drr_active[o] && i == drr_turn[o] && drr_deficit[o][i] >= length) begin
+      drr_deficit[o][i] -= length;
     end else begin
-      if (fits && drr_deficit[o] > 0)
-        fail($sformatf("output %0d: turn of input %0d ended with a head that fits", o, drr_turn[o]
-             ));
-      if (drr_deficit[o] > 0 && seen_pending[o][drr_turn[o]] && !seen_valid[o][drr_turn[o]])
-        fail($sformatf("output %0d: turn of input %0d ended with a packet pending", o, drr_turn[o]
+      if (drr_active[o])
+        fail($sformatf(
+             "output %0d: turn of input %0d ended with a head that fits or a packet pending",
+             o,
+             drr_turn[o]
              ));
       for (int step = 1; step < IN; step++) begin
         int k;
@@ -435,17 +452,66 @@ module tb;
           fail($sformatf("output %0d: input %0d skipped from input %0d to %0d", o, k, drr_turn[o], i
                ));
       end
-      if (bound_on && o == 0 && drr_turn[o] != i && !bound_armed[drr_turn[o]] &&
-          (seen_valid[o][drr_turn[o]] || seen_pending[o][drr_turn[o]])) begin
-        bound_armed[drr_turn[o]] = 1'b1;
-        bound_from[drr_turn[o]]  = cycle;
-        bound_pkt[drr_turn[o]]   = waiting_packet(o, drr_turn[o]);
-      end
+      grant = drr_deficit[o][i] + quantum;
       drr_turn[o] = i;
-      drr_deficit[o] = quantum >= length ? quantum - length : 0;
+      drr_active[o] = 1'b1;
+      drr_deficit[o][i] = grant >= length ? grant - length : 0;
       drr_switches++;
     end
     drr_turns++;
+  endtask
+
+  // The scheduler is free to choose once its choice is empty, the output
+  // open and a cycle has passed since its last take or closed cycle. Then
+  // the turn ends unless the turn input's head fits its deficit or a packet
+  // of that input is pending without a head yet. A turn that ends with a
+  // packet waiting keeps its deficit, and one with nothing waiting drops it.
+  task automatic end_turn(input int o);
+    int t;
+    bit shown;
+    bit waiting;
+    bit fits;
+    t = drr_turn[o];
+    shown = seen_valid[o][t];
+    waiting = shown || seen_pending[o][t];
+    fits = shown && drr_deficit[o][t] >= int'(seen_length[o][9*t+:9]);
+    if (!drr_active[o] || fits || (waiting && !shown)) return;
+    drr_active[o] = 1'b0;
+    if (!waiting) begin
+      drr_deficit[o][t] = 0;
+    end else if (bound_on && o == 0 && !bound_armed[t]) begin
+      bound_armed[t] = 1'b1;
+      bound_from[t]  = cycle;
+      bound_pkt[t]   = waiting_packet(o, t);
+    end
+  endtask
+
+  // Every input's deficit in the scheduler against the one specified
+  task automatic compare_deficits();
+    for (int i = 0; i < IN; i++) begin
+      int held;
+      held = int'(g_out[0].u_sched.sch_deficit_q[13*i+:13]);
+      if (held != drr_deficit[0][i]) begin
+        drr_mismatches++;
+        fail($sformatf(
+             "output 0: input %0d holds a deficit of %0d, expected %0d", i, held, drr_deficit[0][i]
+             ));
+      end
+      held = int'(g_out[1].u_sched.sch_deficit_q[13*i+:13]);
+      if (held != drr_deficit[1][i]) begin
+        drr_mismatches++;
+        fail($sformatf(
+             "output 1: input %0d holds a deficit of %0d, expected %0d", i, held, drr_deficit[1][i]
+             ));
+      end
+      if (bound_on || share_on) begin
+        int most;
+        most = int'(cfg_quantum[0][12*i+:12]) + bound_max_words - 1;
+        if (drr_deficit[0][i] > drr_deficit_worst) drr_deficit_worst = drr_deficit[0][i];
+        if (drr_deficit[0][i] > most)
+          fail($sformatf("output 0: input %0d deficit %0d above %0d", i, drr_deficit[0][i], most));
+      end
+    end
   endtask
 
   task automatic new_packet(input int i, input int length, input int dest);
@@ -588,14 +654,10 @@ module tb;
         take_expect_entry[o] = -1;
       end
 
-      // A turn also ends, with a zero deficit, when the scheduler is free to
-      // choose and its turn input has nothing waiting. It is free once its
-      // choice is empty, the output open and a cycle has passed since its
-      // last take or closed cycle.
+      // Turn ends in the cycle the scheduler was free to choose
+      compare_deficits();
       for (int o = 0; o < OUT; o++) begin
-        if (!sch_next_valid[o] && !out_closed[o] && cycle > drr_busy_until[o] &&
-            !seen_valid[o][drr_turn[o]] && !seen_pending[o][drr_turn[o]])
-          drr_deficit[o] = 0;
+        if (!sch_next_valid[o] && !out_closed[o] && cycle > drr_busy_until[o]) end_turn(o);
         if (|sch_take[o] || out_closed[o]) drr_busy_until[o] = cycle + 1;
       end
 
@@ -760,6 +822,7 @@ module tb;
           p = mon_pkt[o];
           k = mon_word[o];
           exp_words[o]++;
+          if (share_on && o == 0 && backlogged()) share_words[p_input[p]]++;
           if (rout_tdata[o] !== (p_data[p][k] ^ p_flip[p][k]))
             fail($sformatf(
                  "output %0d: packet %0d word %0d is %h, expected %h",
@@ -1197,9 +1260,12 @@ module tb;
         q_send[o][i] = 0;
       end
       drr_turn[o] = IN - 1;
+      drr_active[o] = 1'b0;
       drr_busy_until[o] = 0;
-      for (int i = 0; i < IN; i++) bound_armed[i] = 1'b0;
-      drr_deficit[o] = 0;
+      for (int i = 0; i < IN; i++) begin
+        bound_armed[i] = 1'b0;
+        drr_deficit[o][i] = 0;
+      end
       que_head_pending[o] = '0;
       head_pending_p[o] = '0;
       seen_valid[o] = '0;
@@ -1321,6 +1387,50 @@ module tb;
     $display("tb_rtr_output: longest wait at output 0 %0d cycles over %0d samples", bound_worst,
              bound_samples);
 
+    // Long-run shares at output 0 with every input backlogged and packet
+    // lengths that do not divide the quanta. Each input gets its quantum's
+    // share of the words within 5 %.
+    ingest_gap = 0;
+    for (int round = 0; round < 2; round++) begin
+      int total_words;
+      int total_quantum;
+      min_len = round == 0 ? 17 : 19;
+      max_len = 31;
+      bound_max_words = max_len;
+      cfg_quantum[0] <= round == 0 ? {12'd100, 12'd64, 12'd40} : {12'd33, 12'd45, 12'd90};
+      run_cycles(2);
+      for (int i = 0; i < IN; i++) share_words[i] = 0;
+      share_on = 1'b1;
+      for (int n = 0; n < 300; n++) begin
+        for (int i = 0; i < IN; i++) new_packet(i, $urandom_range(min_len, max_len), 1);
+      end
+      drain(60000);
+      share_on = 1'b0;
+      total_words = 0;
+      total_quantum = 0;
+      for (int i = 0; i < IN; i++) begin
+        total_words += share_words[i];
+        total_quantum += int'(cfg_quantum[0][12*i+:12]);
+      end
+      if (total_words < 5000) fail($sformatf("only %0d words in the share window", total_words));
+      for (int i = 0; i < IN; i++) begin
+        real expected;
+        expected = real'(total_words) * real'(cfg_quantum[0][12*i+:12]) / real'(total_quantum);
+        $display("tb_rtr_output: input %0d sent %0d words at output 0, quantum share %0.1f", i,
+                 share_words[i], expected);
+        if (real'(share_words[i]) > 1.05 * expected || real'(share_words[i]) < 0.95 * expected)
+          fail($sformatf(
+               "input %0d sent %0d of %0d words, quantum share %0.1f",
+               i,
+               share_words[i],
+               total_words,
+               expected
+               ));
+      end
+    end
+    ingest_gap = 1;
+    $display("tb_rtr_output: largest deficit %0d", drr_deficit_worst);
+
     // A single error in a multicast word, output 1 behind output 0
     ready_percent[0] = 100;
     ready_percent[1] = 100;
@@ -1389,12 +1499,16 @@ module tb;
     if (!p_marked[packets-1]) fail("the held packet has no entry");
     base_fixes = seen_tmr_fixes;
     @(negedge clk);
-    g_out[0].u_sched.u_turn.u_copy1.copy_q_r[0]   = ~g_out[0].u_sched.u_turn.u_copy1.copy_q_r[0];
+    g_out[0].u_sched.u_turn.u_copy1.copy_q_r[0] = ~g_out[0].u_sched.u_turn.u_copy1.copy_q_r[0];
+    g_out[0].u_sched.g_deficit[1].u_deficit.u_copy2.copy_q_r[3] =
+        ~g_out[0].u_sched.g_deficit[1].u_deficit.u_copy2.copy_q_r[3];
     g_out[0].u_output.u_front.u_copy2.copy_q_r[3] = ~g_out[0].u_output.u_front.u_copy2.copy_q_r[3];
     run_cycles(8);
-    if (seen_tmr_fixes != base_fixes + 2)
-      fail($sformatf(
-           "scheduler and descriptor copies: %0d fixes counted", seen_tmr_fixes - base_fixes));
+    if (seen_tmr_fixes != base_fixes + 3)
+      fail(
+          $sformatf(
+          "scheduler, deficit and descriptor copies: %0d fixes counted", seen_tmr_fixes - base_fixes
+          ));
     ready_percent[0] = 100;
     drain(2000);
 
@@ -1469,7 +1583,7 @@ module tb;
     if (seen_uncorrectable != double_injected)
       fail($sformatf(
            "%0d uncorrectable counted in all, %0d injected", seen_uncorrectable, double_injected));
-    if (seen_tmr_fixes != 5) fail($sformatf("%0d TMR fixes counted, 5 upsets", seen_tmr_fixes));
+    if (seen_tmr_fixes != 6) fail($sformatf("%0d TMR fixes counted, 6 upsets", seen_tmr_fixes));
     if (drr_switches < 200) fail($sformatf("only %0d turns checked", drr_switches));
     $display("tb_rtr_output: %0d takes in %0d turns checked", drr_turns, drr_switches);
     $display("tb_rtr_output: %0d packets, %0d and %0d sent, %0d and %0d flushed by the outputs",
