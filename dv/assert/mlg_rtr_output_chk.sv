@@ -19,6 +19,7 @@ module mlg_rtr_output_chk #(
     input logic                  out_next_take,
     input logic                  out_abandon_choice,
     input logic                  out_pop_front,
+    input logic                  out_abandon_back,
     input logic                  out_front_valid,
     input logic                  out_back_valid,
     input logic                  out_third_valid,
@@ -109,9 +110,18 @@ module mlg_rtr_output_chk #(
   a_one_done :
   assert property ($onehot0(out_done));
   a_done_follows :
-  assert property (out_pop_front || out_abandon_choice |=> $onehot(out_done));
+  assert property (out_pop_front || out_abandon_back || out_abandon_choice |=> $onehot(out_done));
   a_no_stray_done :
-  assert property (!(out_pop_front || out_abandon_choice) |=> out_done == '0);
+  assert property (!(out_pop_front || out_abandon_back || out_abandon_choice) |=> out_done == '0);
+  a_one_release :
+  assert property (int'(out_pop_front) + int'(out_abandon_back) + int'(out_abandon_choice) <= 1);
+
+  // A flush keeps the packet whose last word is at the port open until that
+  // word is accepted
+  a_last_kept :
+  assert property (out_flushing && rout_tvalid && rout_tlast |-> out_front_valid);
+  a_back_only_behind_last :
+  assert property (out_abandon_back |-> out_flushing && rout_tvalid && rout_tlast && out_back_valid);
   a_take_is_start_or_abandon :
   assert property (out_next_take |-> out_start != out_abandon_choice);
   a_one_report :
@@ -124,7 +134,7 @@ module mlg_rtr_output_chk #(
     if (!rst_n) begin
       open_packets <= 0;
     end else begin
-      open_packets <= open_packets + int'(out_start) - int'(out_pop_front);
+      open_packets <= open_packets + int'(out_start) - int'(out_pop_front) - int'(out_abandon_back);
     end
   end
 
@@ -153,6 +163,7 @@ bind mlg_rtr_output mlg_rtr_output_chk #(
     .out_next_take     (out_next_take),
     .out_abandon_choice(out_abandon_choice),
     .out_pop_front     (out_pop_front),
+    .out_abandon_back  (out_abandon_back),
     .out_front_valid   (out_front_valid),
     .out_back_valid    (out_back_valid),
     .out_third_valid   (out_third_valid),

@@ -44,6 +44,7 @@ module tb;
   reg [OUT-1:0] cfg_out_enable = '0;
   reg [23:0] cfg_holdoff[OUT];
   reg [OUT-1:0] rout_tready = '0;
+  wire [OUT-1:0] port_ready;
   wire out_next_take[OUT];
   wire [IN-1:0] out_rd_en[OUT];
   wire [AW-1:0] out_rd_addr[OUT];
@@ -151,7 +152,7 @@ module tb;
           .rout_tuser        (rout_tuser[g_o]),
           .rout_tlast        (rout_tlast[g_o]),
           .rout_tvalid       (rout_tvalid[g_o]),
-          .rout_tready       (rout_tready[g_o]),
+          .rout_tready       (port_ready[g_o]),
           .out_count_packet  (out_count_packet[g_o]),
           .out_count_word    (out_count_word[g_o]),
           .out_count_poisoned(out_count_poisoned[g_o]),
@@ -301,6 +302,12 @@ module tb;
   int bound_max_words = 0;
   longint drr_busy_until[OUT];
   int drr_switches = 0;
+
+  // Output 0 holds the last word of packet hold_pkt until it is cleared
+  int hold_pkt = -1;
+  assign port_ready[0] = rout_tready[0] && !(hold_pkt >= 0 && rout_tvalid[0] && rout_tlast[0] &&
+                                             mon_presented[0] && mon_pkt[0] == hold_pkt);
+  assign port_ready[1] = rout_tready[1];
 
   // Take checks
   int take_expect_entry[OUT];
@@ -816,7 +823,7 @@ module tb;
           mon_presented[o] = 1'b1;
         end
 
-        if (rout_tvalid[o] && rout_tready[o]) begin
+        if (rout_tvalid[o] && port_ready[o]) begin
           int p;
           int k;
           p = mon_pkt[o];
@@ -841,13 +848,13 @@ module tb;
             fail($sformatf(
                  "output %0d: poison %0b on word %0d of packet %0d", o, rout_tuser[o][1], k, p));
           mon_word[o]++;
+          // A packet whose last word is at the port when the flush starts is
+          // not cut, and counts as sent
           if (rout_tlast[o]) begin
             mon_presented[o] = 1'b0;
             p_sent[p][o] = 1'b1;
-            if (!tb_flushing[o]) begin
-              exp_packets[o]++;
-              if (p_double[p] || p_marked[p]) exp_poisoned[o]++;
-            end
+            exp_packets[o]++;
+            if (p_double[p] || p_marked[p]) exp_poisoned[o]++;
           end
           if (tb_flushing[o]) begin
             mon_presented[o] = 1'b0;
@@ -857,7 +864,7 @@ module tb;
         end
 
         // Hold-off count and flush, as specified
-        if (rout_tvalid[o] && !rout_tready[o]) begin
+        if (rout_tvalid[o] && !port_ready[o]) begin
           if (!wrp_force && !tb_flushing[o]) hold_count[o]++;
           if (!tb_flushing[o] && cfg_holdoff[o] != 0 && hold_count[o] >= cfg_holdoff[o]) begin
             tb_flushing[o] = 1'b1;
@@ -867,7 +874,7 @@ module tb;
           hold_count[o] = 0;
         end
 
-        mon_stall[o] = rout_tvalid[o] && !rout_tready[o];
+        mon_stall[o] = rout_tvalid[o] && !port_ready[o];
         mon_data[o]  = rout_tdata[o];
         mon_user[o]  = rout_tuser[o];
         mon_last[o]  = rout_tlast[o];
@@ -1546,6 +1553,56 @@ module tb;
     cfg_holdoff[1] <= 0;
     $display("tb_rtr_output: %0d and %0d flushes", exp_flushes[0], exp_flushes[1]);
     if (exp_flushes[0] < 5 || exp_flushes[1] < 5) fail("too few flushes");
+
+    // Hold-off flush with a packet's last word at the port. That packet
+    // keeps its tlast and counts as sent once the word is accepted, while
+    // the packets behind it, already read or still queued, are released for
+    // output 0 within 16 cycles of the limit.
+    cfg_holdoff[0] <= 30;
+    ready_percent[0] = 100;
+    ready_percent[1] = 100;
+    for (int n = 0; n < 4; n++) begin
+      int held;
+      int flushes_before;
+      int sent_before;
+      int released_before;
+      int guard;
+      drain(3000);
+      held = packets;
+      flushes_before = exp_flushes[0];
+      sent_before = seen_packets[0];
+      released_before = seen_out_flushed[0] + que_flushed[0];
+      hold_pkt = held;
+      new_packet(0, 6 + n, 1);
+      for (int k = 0; k < 4; k++) new_packet(0, $urandom_range(2, 9), 1);
+      guard = 0;
+      while (exp_flushes[0] == flushes_before && guard < 3000) begin
+        @(posedge clk);
+        guard++;
+      end
+      if (exp_flushes[0] == flushes_before) fail("no flush with a last word at the port");
+      if (!rout_tvalid[0] || !rout_tlast[0] || mon_pkt[0] != held)
+        fail("the flush did not find the held packet's last word at the port");
+      run_cycles(18);
+      for (int p = held + 1; p < packets; p++) begin
+        if (!p_done[p][0]) fail($sformatf("packet %0d behind the held last word not released", p));
+      end
+      if (p_done[held][0]) fail("held packet released before its last word was accepted");
+      if (!rout_tvalid[0] || !rout_tlast[0]) fail("the held last word left the port");
+      run_cycles($urandom_range(0, 40));
+      @(negedge clk);
+      hold_pkt = -1;
+      drain(3000);
+      if (!p_sent[held][0] || !p_done[held][0]) fail("held packet not sent whole");
+      if (seen_packets[0] != sent_before + 1)
+        fail($sformatf("held packet: %0d packets counted", seen_packets[0] - sent_before));
+      if (seen_out_flushed[0] + que_flushed[0] != released_before + 4)
+        fail($sformatf(
+             "held packet: %0d packets released behind it, expected 4",
+             seen_out_flushed[0] + que_flushed[0] - released_before
+             ));
+    end
+    cfg_holdoff[0] <= 0;
 
     // Output 1 disabled at offsets around the last input word of a multicast packet
     ready_percent[0] = 100;
