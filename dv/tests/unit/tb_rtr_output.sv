@@ -292,6 +292,8 @@ module tb;
   // Long-run shares of backlogged inputs at output 0
   bit share_on = 1'b0;
   int share_words[IN];
+  // MAX_WORDS of each input while the bound and the shares are measured
+  int input_max_words[IN];
   // Service bound: the cycle from which input i waits at output 0
   bit bound_on = 1'b0;
   bit bound_armed[IN];
@@ -302,12 +304,6 @@ module tb;
   int bound_max_words = 0;
   longint drr_busy_until[OUT];
   int drr_switches = 0;
-
-  // Output 0 holds the last word of packet hold_pkt until it is cleared
-  int hold_pkt = -1;
-  assign port_ready[0] = rout_tready[0] && !(hold_pkt >= 0 && rout_tvalid[0] && rout_tlast[0] &&
-                                             mon_presented[0] && mon_pkt[0] == hold_pkt);
-  assign port_ready[1] = rout_tready[1];
 
   // Take checks
   int take_expect_entry[OUT];
@@ -330,6 +326,12 @@ module tb;
   int first_length_list[OUT][$];
   int first_packet_list[OUT][$];
   bit record_firsts = 1'b0;
+
+  // Output 0 holds the last word of packet hold_pkt until it is cleared
+  int hold_pkt = -1;
+  assign port_ready[0] = rout_tready[0] && !(hold_pkt >= 0 && rout_tvalid[0] && rout_tlast[0] &&
+                                             mon_presented[0] && mon_pkt[0] == hold_pkt);
+  assign port_ready[1] = rout_tready[1];
 
   // Latency: the cycle in which a head reached an idle output's scheduler
   longint head_seen[OUT];
@@ -513,7 +515,7 @@ module tb;
       end
       if (bound_on || share_on) begin
         int most;
-        most = int'(cfg_quantum[0][12*i+:12]) + bound_max_words - 1;
+        most = int'(cfg_quantum[0][12*i+:12]) + input_max_words[i] - 1;
         if (drr_deficit[0][i] > drr_deficit_worst) drr_deficit_worst = drr_deficit[0][i];
         if (drr_deficit[0][i] > most)
           fail($sformatf("output 0: input %0d deficit %0d above %0d", i, drr_deficit[0][i], most));
@@ -1378,6 +1380,7 @@ module tb;
     min_len = 2;
     max_len = 24;
     bound_max_words = max_len;
+    for (int i = 0; i < IN; i++) input_max_words[i] = max_len;
     dest_choice = 1;
     for (int i = 0; i < IN; i++) cfg_quantum[0][12*i+:12] <= 12'($urandom_range(24, 60));
     run_cycles(2);
@@ -1396,20 +1399,31 @@ module tb;
 
     // Long-run shares at output 0 with every input backlogged and packet
     // lengths that do not divide the quanta. Each input gets its quantum's
-    // share of the words within 5 %.
+    // share of the words within 5 %. In the last round every input sends
+    // packets of its own MAX_WORDS only, and the quanta are multiples of the
+    // first one, so an input that lost its rest at every turn end would fall
+    // well short (input 0 would send 50 words a turn instead of 64).
     ingest_gap = 0;
-    for (int round = 0; round < 2; round++) begin
+    for (int round = 0; round < 3; round++) begin
       int total_words;
       int total_quantum;
+      int fixed_length  [IN];
       min_len = round == 0 ? 17 : 19;
-      max_len = 31;
+      max_len = round == 2 ? 50 : 31;
       bound_max_words = max_len;
-      cfg_quantum[0] <= round == 0 ? {12'd100, 12'd64, 12'd40} : {12'd33, 12'd45, 12'd90};
+      fixed_length = '{50, 25, 37};
+      for (int i = 0; i < IN; i++) input_max_words[i] = round == 2 ? fixed_length[i] : max_len;
+      case (round)
+        0: cfg_quantum[0] <= {12'd100, 12'd64, 12'd40};
+        1: cfg_quantum[0] <= {12'd33, 12'd45, 12'd90};
+        default: cfg_quantum[0] <= {12'd192, 12'd128, 12'd64};
+      endcase
       run_cycles(2);
       for (int i = 0; i < IN; i++) share_words[i] = 0;
       share_on = 1'b1;
       for (int n = 0; n < 300; n++) begin
-        for (int i = 0; i < IN; i++) new_packet(i, $urandom_range(min_len, max_len), 1);
+        for (int i = 0; i < IN; i++)
+        new_packet(i, round == 2 ? fixed_length[i] : $urandom_range(min_len, max_len), 1);
       end
       drain(60000);
       share_on = 1'b0;
