@@ -39,11 +39,13 @@ module mlg_rtr_ingest_chk #(
   assign opens = rin_tvalid && rin_tready && cfg_enable && rin_tuser && !rin_tlast && !ing_hold_q;
 
   // Admission: ready never falls inside a packet, and a new reservation
-  // needs room
+  // needs room. The disable is checked from the sampled reset, because a
+  // release from the synchronizer's flip-flop ends the disable iff at the
+  // very edge whose sampled ready is still the one of the reset.
   a_ready_while_held :
   assert property (cfg_enable && ing_hold_q |-> rin_tready);
   a_ready_when_disabled :
-  assert property (!cfg_enable |-> rin_tready);
+  assert property (rst_n && !cfg_enable |-> rin_tready);
   a_held_in_packet :
   assert property (ing_in_packet && !ing_last_s1 && ing_enable_s1 && cfg_enable |-> ing_hold_q);
   a_reserve_with_room :

@@ -1169,6 +1169,7 @@ module tb;
     send_good('h300, 200);
     while (beats.size() > 100) step();
     rst_n = 1'b0;
+    cfg_enable = 1'b0;
     repeat (3) begin
       step();
       if (rin_tready !== 1'b0) fail("ready in reset");
@@ -1198,9 +1199,17 @@ module tb;
       o_skipped[o] = 0;
       o_flushed[o] = 0;
     end
-    rst_n = 1'b1;
+
+    // This release comes from a flip-flop at a clock edge, as the reset
+    // synchronizer of the top gives it
+    @(posedge clk);
+    rst_n <= 1'b1;
+    #1;
+    if (rin_tready !== 1'b1) fail("ready low at the edge that ends the reset");
     step();
     if (que_empty !== 1'b1) fail("queue not empty after the reset");
+    cfg_enable = 1'b1;
+    run_cycles(2);
     for (int count = 0; count < 100; count++)
     send_good('h100 + ($urandom_range(0, 2) << 8), $urandom_range(2, 40));
     drain("after reset");
