@@ -246,7 +246,19 @@ module mlg_rtr_output #(
   end
 
   // Check of the word read, for the write-back and the poisoned flag
-  wire [RING_W-1:0] out_s2_word = out_raw_s2[out_s2_input_r*RING_W+:RING_W];
+  wire [RTR_MAX_INPUTS*RING_W-1:0] out_raw_all;
+
+  generate
+    for (ring = 0; ring < RTR_MAX_INPUTS; ring = ring + 1) begin : g_raw
+      if (ring < RTR_INPUTS) begin : g_used
+        assign out_raw_all[ring*RING_W+:RING_W] = out_raw_s2[ring*RING_W+:RING_W];
+      end else begin : g_unused
+        assign out_raw_all[ring*RING_W+:RING_W] = {RING_W{1'b0}};
+      end
+    end
+  endgenerate
+
+  wire [RING_W-1:0] out_s2_word = out_raw_all[out_s2_input_r*RING_W+:RING_W];
   wire [CHECK_W-1:0] out_s2_recheck;
   wire [CHECK_W-1:0] out_s2_syndrome = out_s2_recheck ^ out_s2_word[RING_W-1:PAIR_W];
   wire [PAIR_W-1:0] out_s2_fixed;

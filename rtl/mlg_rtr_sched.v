@@ -104,6 +104,9 @@ module mlg_rtr_sched #(
   wire [RTR_MAX_INPUTS-1:0] sch_head_valid_all;
   wire [RTR_MAX_INPUTS-1:0] sch_head_poisoned_all;
   wire [RTR_MAX_INPUTS-1:0] sch_waiting_all;
+  wire [RTR_MAX_INPUTS*INDEX_W-1:0] sch_head_index_all;
+  wire [RTR_MAX_INPUTS*ADDR_W-1:0] sch_head_start_all;
+  wire [RTR_MAX_INPUTS*LENGTH_W-1:0] sch_head_length_all;
 
   genvar slot;
   generate
@@ -112,10 +115,17 @@ module mlg_rtr_sched #(
         assign sch_head_valid_all[slot] = sch_head_valid_s1[slot];
         assign sch_head_poisoned_all[slot] = sch_head_poisoned_s1[slot];
         assign sch_waiting_all[slot] = sch_head_valid_s1[slot] | sch_head_pending_s1[slot];
+        assign sch_head_index_all[slot*INDEX_W+:INDEX_W] = sch_head_index_s1[slot*INDEX_W+:INDEX_W];
+        assign sch_head_start_all[slot*ADDR_W+:ADDR_W] = sch_head_start_s1[slot*ADDR_W+:ADDR_W];
+        assign sch_head_length_all[slot*LENGTH_W+:LENGTH_W] =
+            sch_head_length_s1[slot*LENGTH_W+:LENGTH_W];
       end else begin : g_unused
         assign sch_head_valid_all[slot] = 1'b0;
         assign sch_head_poisoned_all[slot] = 1'b0;
         assign sch_waiting_all[slot] = 1'b0;
+        assign sch_head_index_all[slot*INDEX_W+:INDEX_W] = {INDEX_W{1'b0}};
+        assign sch_head_start_all[slot*ADDR_W+:ADDR_W] = {ADDR_W{1'b0}};
+        assign sch_head_length_all[slot*LENGTH_W+:LENGTH_W] = {LENGTH_W{1'b0}};
       end
     end
   endgenerate
@@ -206,7 +216,7 @@ module mlg_rtr_sched #(
   wire sch_start = sch_decide & ~sch_continue & ~sch_turn_hold & sch_found & sch_found_shown;
   wire sch_take_any = (sch_decide & sch_continue) | sch_start;
   wire [INPUT_W-1:0] sch_pick = sch_continue ? sch_turn_q : sch_found_input;
-  wire [LENGTH_W-1:0] sch_pick_length = sch_head_length_s1[sch_pick*LENGTH_W+:LENGTH_W];
+  wire [LENGTH_W-1:0] sch_pick_length = sch_head_length_all[sch_pick*LENGTH_W+:LENGTH_W];
 
   // Deficits. A turn that ends with a packet still waiting keeps what is
   // left, one that ends with nothing waiting drops it. A new turn adds the
@@ -254,8 +264,8 @@ module mlg_rtr_sched #(
   wire [CHOICE_W-1:0] sch_choice_load = {
     1'b1,
     sch_pick,
-    sch_head_index_s1[sch_pick*INDEX_W+:INDEX_W],
-    sch_head_start_s1[sch_pick*ADDR_W+:ADDR_W],
+    sch_head_index_all[sch_pick*INDEX_W+:INDEX_W],
+    sch_head_start_all[sch_pick*ADDR_W+:ADDR_W],
     sch_pick_length,
     sch_head_poisoned_all[sch_pick]
   };
