@@ -292,7 +292,6 @@ module mlg_rtr_core #(
           .que_entry_length  (que_entry_length),
           .que_entry_poisoned(que_entry_poisoned[input_index*RTR_QUEUE_DEPTH+:RTR_QUEUE_DEPTH]),
           .que_release_index (que_release_index),
-          .que_tail_index    (),
           .que_empty         (que_empty[input_index]),
           .que_tmr_fixes     (que_tmr_fixes[input_index*FIX_W+:FIX_W])
       );

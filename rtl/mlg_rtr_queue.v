@@ -41,7 +41,6 @@ module mlg_rtr_queue #(
     que_entry_length,
     que_entry_poisoned,
     que_release_index,
-    que_tail_index,
     que_empty,
     que_tmr_fixes
 );
@@ -119,7 +118,6 @@ module mlg_rtr_queue #(
   output wire [DEPTH*LEN_W-1:0] que_entry_length;
   output wire [DEPTH-1:0] que_entry_poisoned;
   output wire [INDEX_W-1:0] que_release_index;
-  output wire [INDEX_W-1:0] que_tail_index;
   output wire que_empty;
   output wire [FIX_W-1:0] que_tmr_fixes;
 
@@ -425,7 +423,6 @@ module mlg_rtr_queue #(
   assign que_entry_length = que_length;
   assign que_entry_poisoned = que_poisoned;
   assign que_release_index = que_head_index_now;
-  assign que_tail_index = que_tail_index_now;
   assign que_empty = (que_valid_count == {QPTR_W{1'b0}}) & (ing_reserved == {RESERVED_W{1'b0}});
 
 endmodule

@@ -37,6 +37,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/mlg_rtr_ingest.v" -match "*cfg_route_des
 // A router output reports the single errors of the words it reads before they
 // enter its buffer, so the correction at the buffer head is not reported again.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mlg_rtr_output.v" -match "*out_head_corrected*"
-// The scrub walk finds the waiting entries from the release index and the
-// valid bits, so the queue's tail index has no reader in the router core.
-lint_off -rule PINCONNECTEMPTY -file "*rtl/mlg_rtr_core.v" -match "*que_tail_index*"

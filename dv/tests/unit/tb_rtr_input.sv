@@ -97,7 +97,6 @@ module tb;
   wire [16*9-1:0] que_entry_length;
   wire [15:0] que_entry_poisoned;
   wire [3:0] que_release_index;
-  wire [3:0] que_tail_index;
   wire que_empty;
   wire [7:0] que_tmr_fixes;
 
@@ -176,7 +175,6 @@ module tb;
       .que_entry_length  (que_entry_length),
       .que_entry_poisoned(que_entry_poisoned),
       .que_release_index (que_release_index),
-      .que_tail_index    (que_tail_index),
       .que_empty         (que_empty),
       .que_tmr_fixes     (que_tmr_fixes)
   );
@@ -603,6 +601,7 @@ module tb;
   endtask
 
   // Monitor and drivers
+  int written_id = -1;
   bit accepted_now;
   beat_t beat_now;
   bit traffic_on = 1'b1;
@@ -639,6 +638,15 @@ module tb;
       if (cfg_enable && m_state == M_PACKET && !rin_tready) fail("ready low inside a packet");
       if (!cfg_enable && !rin_tready) fail("ready low while disabled");
 
+      // The entry written at the last edge, in arrival order
+      if (written_id >= 0) begin
+        automatic int slot = written_id % DEPTH;
+        if (!que_entry_valid[slot] || int'(que_entry_length[slot*9+:9]) != p_length[written_id] ||
+            int'(que_entry_start[slot*AW+:AW]) != p_start[written_id])
+          fail($sformatf("packet %0d not written to entry %0d", written_id, slot));
+        written_id = -1;
+      end
+
       model_edge(accepted_now, beat_now.data, beat_now.user, beat_now.last);
       if (accepted_now) void'(beats.pop_front());
 
@@ -652,8 +660,7 @@ module tb;
             fail($sformatf("push %0d length %0d, expected %0d", id, ing_push_length, p_length[id]));
           if (ing_push_dest !== p_dest[id])
             fail($sformatf("push %0d destination %b, expected %b", id, ing_push_dest, p_dest[id]));
-          if (int'(que_tail_index) != id % DEPTH)
-            fail($sformatf("push %0d at tail %0d", id, que_tail_index));
+          written_id = id;
           p_pushed[id] = 1'b1;
           p_push_cycle[id] = cycle;
           p_slot[id] = id % DEPTH;
