@@ -676,11 +676,11 @@ A good end writes the entry at the tail two cycles after the last word, in the s
 Outputs
 ~~~~~~~
 
-The scheduler registers the heads of every queue and takes one in the next cycle when its choice register is empty and the output is open. It prefers the turn input's head while that fits the input's deficit, and otherwise starts the next input's turn with a new quantum. A queue that is still passing over another output's entries has a packet pending but no head yet, and the scheduler then waits for it instead of skipping the turn. The choice waits in a TMR register until the output starts it.
+The scheduler registers the heads of every queue and takes one in the next cycle when its choice register is empty and the output is open. It prefers the turn input's head while that fits the input's deficit. Otherwise the turn ends, and the next input in order with a packet waiting starts its turn by adding its quantum to the deficit it kept. An input keeps what is left when its turn ends on a packet that does not fit, and drops it when nothing of it waits, so a backlogged input gets its quantum per turn whatever its packet lengths. For example, with a quantum of 256 and packets of 200 words, an input keeps 56, 112 and 168 words after its first three turns, each with one packet, and sends two packets in the fourth. Each input has its own TMR deficit of 13 bits, since a kept rest of up to 255 words plus a quantum of up to 4,095 does not fit in 12. The queue shows, beside each head, whether a packet for the output waits at or behind its send pointer. A queue that is still passing over another output's entries has such a packet pending but no head yet, and the scheduler then waits for it instead of ending the turn. The choice waits in a TMR register until the output starts it.
 
 The output reads one ring word per read, in cycles where the slot phase equals its index, so each output has half of every ring's read port and the two outputs never meet. Read data is registered straight from the macro, decoded in the next stage and written into a four-entry buffer with its check bits, and it is corrected as it loads the output register. Up to three packets can be open at once, from the one at the port to the one being read, so 2-word packets can follow each other without a gap. A backlogged output therefore sends a packet of L words in L + (L mod 2) cycles. The output register (data, start, poison, last and valid) is three copies with the vote at the port, so an upset during a long hold-off never changes a presented word.
 
-The hold-off count runs on the core's view of the handshake and stops while the wrapper forces it. At the limit the output raises its closed level, hands back every open packet and its choice as done (one per cycle), and keeps the presented word until it is accepted.
+The hold-off count runs on the core's view of the handshake and stops while the wrapper forces it. At the limit the output raises its closed level, hands back every open packet and its choice as done (one per cycle), and keeps the presented word until it is accepted. When that word is a packet's last, the packet is not cut. It stays open while the packets behind it are handed back, and it retires as a sent packet when the word is accepted. Note that its entry is held until then, and entries leave their queue in order, so a receiver that never takes that word also holds the input's later entries.
 
 Ring ports and upsets
 ~~~~~~~~~~~~~~~~~~~~~
