@@ -5,13 +5,15 @@ SHELL := /bin/bash
 include tools/tools.mk
 
 BUILD_DIR := build
-BUILDS := default small cmp
+BUILDS := default small cmp rtr rtr_small
 RTL_LIST := rtl/mlg.f
 RTL_FILES := $(filter %.v,$(shell cat $(RTL_LIST)))
 RTL_MODULES := $(basename $(notdir $(RTL_FILES)))
-# The compressor's checkers bind to units that the detector's build lacks.
+# The compressor's and the router's checkers bind to units that the
+# detector's build lacks.
 CMP_ASSERT_FILES := $(sort $(wildcard dv/assert/mlg_cmp_*.sv)) dv/assert/mlg_ram_2p_chk.sv
-ASSERT_FILES := $(filter-out $(CMP_ASSERT_FILES),$(sort $(wildcard dv/assert/*.sv)))
+RTR_ASSERT_FILES := $(sort $(wildcard dv/assert/mlg_rtr_*.sv)) dv/assert/mlg_ram_2p_chk.sv
+ASSERT_FILES := $(filter-out $(CMP_ASSERT_FILES) $(RTR_ASSERT_FILES),$(sort $(wildcard dv/assert/*.sv)))
 
 # SRAM macros behind mlg_ram_1p and mlg_ram_2p
 SRAM_MACROS := RM_IHPSG13_1P_512x64_c2_bm_bist \
@@ -32,9 +34,13 @@ LINT_TOP ?= $(if $(wildcard rtl/mlg_top.v),mlg_top)
 BUILD_TOP_default = $(LINT_TOP)
 BUILD_TOP_small = $(LINT_TOP)
 BUILD_TOP_cmp = mlg_cmp_top
+BUILD_TOP_rtr = mlg_rtr_top
+BUILD_TOP_rtr_small = mlg_rtr_top
 BUILD_ASSERTS_default = $(ASSERT_FILES)
 BUILD_ASSERTS_small = $(ASSERT_FILES)
 BUILD_ASSERTS_cmp = $(CMP_ASSERT_FILES)
+BUILD_ASSERTS_rtr = $(RTR_ASSERT_FILES)
+BUILD_ASSERTS_rtr_small = $(RTR_ASSERT_FILES)
 
 VERILATOR ?= verilator
 VERILATOR_LINT := $(VERILATOR) --lint-only -Wall dv/lint/verilator.vlt
@@ -121,7 +127,9 @@ LINT_SUMMARY = for job in $(2); do \
 # constraints in syn/ and fails on negative setup slack. A unit can be the
 # top, with its ports as the timing boundary, and one that is not yet in the
 # source list is found in rtl/ with its submodules. The compressor maps with
-# SYNTH_TOP=mlg_cmp_top SYNTH_BUILD=cmp SYNTH_SDC=syn/mlg_cmp_top.sdc.
+# SYNTH_TOP=mlg_cmp_top SYNTH_BUILD=cmp SYNTH_SDC=syn/mlg_cmp_top.sdc, and the
+# router with SYNTH_TOP=mlg_rtr_top SYNTH_BUILD=rtr (or rtr_small)
+# SYNTH_SDC=syn/mlg_rtr_top.sdc.
 
 SYNTH_DIR := $(BUILD_DIR)/synth
 SYNTH_TOP ?= mlg_top
@@ -157,8 +165,9 @@ synth:
 # PNR_SDC_<block> names them, otherwise syn/mlg_top.sdc. A block passes only
 # when every step does. mlg_top is laid out whole, by default in the small
 # build, which takes about a quarter of the time of the default build. The
-# compressor is laid out with PNR_BUILD=cmp PNR_BLOCKS=mlg_cmp_top. It does
-# not run in CI.
+# compressor is laid out with PNR_BUILD=cmp PNR_BLOCKS=mlg_cmp_top and the
+# router with PNR_BUILD=rtr_small PNR_BLOCKS=mlg_rtr_top. It does not run in
+# CI.
 
 PNR_BUILD ?= small
 PNR_DIR = $(BUILD_DIR)/pnr/$(PNR_BUILD)
@@ -166,6 +175,7 @@ PNR_BLOCKS ?= mlg_top
 PNR_CONFIG := syn/pnr/config.mk
 PNR_SDC := syn/mlg_top.sdc
 PNR_SDC_mlg_cmp_top := syn/mlg_cmp_top.sdc
+PNR_SDC_mlg_rtr_top := syn/mlg_rtr_top.sdc
 PNR_RESULTS_LIST := $(PNR_BLOCKS:%=$(PNR_DIR)/%.result)
 
 pnr:
@@ -221,6 +231,8 @@ TEST_DIR := $(BUILD_DIR)/test
 # Unit tests whose design starts from random flip-flop values instead of
 # unknowns, with the modules that do so
 RANDOM_START_tb_cmp_coder := mlg_cmp_coder mlg_cmp_packer
+RANDOM_START_tb_rtr_input := mlg_rtr_ingest mlg_rtr_queue mlg_tmr_copy
+RANDOM_START_tb_rtr_input_small := mlg_rtr_ingest mlg_rtr_queue mlg_tmr_copy
 KNOWN_FAILURES := dv/tests/known_failures.txt
 UNIT_TESTS := $(basename $(notdir $(sort $(wildcard dv/tests/unit/tb_*.sv))))
 TOP_TESTS ?=
