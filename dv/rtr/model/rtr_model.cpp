@@ -625,10 +625,10 @@ void Model::settle() {
 
 // Faults
 
-void Model::ring_flip(Packet* packet, int ring_word, uint64_t data_bits, uint8_t check_bits) {
+void Model::ring_flip(Packet* packet, int ring_word, uint64_t data_bits, uint8_t check_bits, bool begun_ok) {
   if (packet->flips.count(ring_word)) error("a ring word flipped twice in one test step");
   for (int o = 0; o < config_.outputs; ++o)
-    if (packet->begun[o]) error("upset in a packet that an output has begun");
+    if (packet->begun[o] && !begun_ok) error("upset in a packet that an output has begun");
   const bool was_poisoned = packet->poisoned();
   const uint64_t data = packet->pair(ring_word);
   const int cls = ring_syndrome_class(data ^ data_bits, ring_check(data) ^ check_bits);

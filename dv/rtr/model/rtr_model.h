@@ -179,7 +179,9 @@ class Model {
   void flush_word_accepted(int output);
 
   // Faults
-  void ring_flip(Packet* packet, int ring_word, uint64_t data_bits, uint8_t check_bits);
+  // A packet that an output has begun may take only an upset in a word the
+  // output has not read yet, which the test must make sure of
+  void ring_flip(Packet* packet, int ring_word, uint64_t data_bits, uint8_t check_bits, bool begun_ok = false);
   void tmr_fix(int count = 1);
 
   // Queue and admission

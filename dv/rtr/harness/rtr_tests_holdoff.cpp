@@ -1,0 +1,200 @@
+// Hold-off flushes, closed outputs and re-enabling
+#include <cstdio>
+
+#include "rtr_tests.h"
+
+namespace rtrdv {
+
+using namespace rtr;
+
+namespace {
+
+// Packets at a set share of one word per cycle, from their own generator so
+// that two runs offer the same traffic
+struct Offered {
+  std::mt19937_64 rng;
+  double load;
+  int max_words;
+  uint64_t next = 0;
+  uint32_t serial = 0;
+};
+
+void offer(Bench& bench, std::vector<Offered>& sources, uint16_t apid) {
+  for (int i = 0; i < kInputs; ++i) {
+    Offered& s = sources[static_cast<size_t>(i)];
+    if (bench.cycle() < s.next || !bench.input_idle(i)) continue;
+    const int length = 2 + static_cast<int>(s.rng() % static_cast<uint64_t>(s.max_words - 1));
+    const std::vector<uint32_t> words = make_packet(s.rng, i, s.serial++, apid, length);
+    bench.send(i, framed(words));
+    s.next = bench.cycle() + static_cast<uint64_t>(length / s.load);
+  }
+}
+
+std::vector<Offered> sources(uint64_t seed, double load, int max_words) {
+  std::vector<Offered> v;
+  for (int i = 0; i < kInputs; ++i) v.push_back({std::mt19937_64(seed + static_cast<uint64_t>(i)), load, max_words, 0, 0});
+  return v;
+}
+
+uint64_t words_between(const Bench& bench, int output, uint64_t from, uint64_t to) {
+  uint64_t words = 0;
+  for (const Sent& s : bench.sent(output))
+    if (s.first_edge >= from && s.first_edge < to) words += static_cast<uint64_t>(s.length);
+  return words;
+}
+
+}  // namespace
+
+// Output 1's ready stuck low for 20,000 cycles under multicast traffic:
+// output 0 keeps within 5% of its rate without the stall, every waiting
+// packet is released and no input stalls (P1)
+RTR_TEST(holdoff_flush, 3000000) {
+  const uint64_t window = 20000;
+  double rates[2] = {};
+  for (int run = 0; run < 2; ++run) {
+    start(bench);
+    bench.write(reg_holdoff(1), 1000);
+    std::vector<Offered> src = sources(77, 0.18, 120);
+    bench.clear_stats();
+    const uint64_t begin = bench.cycle() + 200;
+    bench.on_edge = [&] { offer(bench, src, 0x61); };
+    bench.run(200);
+    if (run == 1) bench.set_sink(1, [](uint64_t) { return false; });
+    bench.run(window);
+    bench.set_sink(1, nullptr);
+    bench.on_edge = nullptr;
+    rates[run] = static_cast<double>(words_between(bench, 0, begin, begin + window)) / window;
+    for (int i = 0; i < kInputs; ++i)
+      if (bench.stalls(i) != 0)
+        bench.fail("input " + std::to_string(i) + " stalled " + std::to_string(bench.stalls(i)) + " cycles" +
+                   (run ? " with output 1 stuck" : " with both outputs ready"));
+    bench.finish();
+    if (run == 1) {
+      bench.require(bench.model().counter(reg_flushes(1)) == 1, "one flush of output 1");
+      bench.require(bench.model().counter(reg_flushed(1)) > 20, "stimulus: few packets flushed at output 1");
+    }
+  }
+  const double change = rates[1] / rates[0] - 1;
+  char text[160];
+  std::snprintf(text, sizeof text, "output 0 rate %.4f words per cycle without the stall, %.4f with output 1 stuck (%+.2f%%)",
+                rates[0], rates[1], 100 * change);
+  bench.figure(text);
+  if (change > 0.05 || change < -0.05) bench.fail(std::string("output 0's rate moved more than 5%: ") + text);
+}
+
+// The only output stuck for 20,000 cycles: a flush releases every waiting
+// packet, the inputs go on, and the output resumes when its word is taken
+RTR_TEST(holdoff_single, 3000000) {
+  start(bench, 0x55 & ((1u << (2 * kInputs)) - 1));
+  bench.write(reg_holdoff(0), 1500);
+  std::vector<Offered> src = sources(91, 0.06, 60);
+  bench.on_edge = [&] { offer(bench, src, 0x62); };
+  bench.run(500);
+  bench.set_sink(0, [](uint64_t) { return false; });
+  // a higher limit written in the stall counts from where the count stands
+  bench.run(800);
+  bench.write(reg_holdoff(0), 3000);
+  bench.run(1800);
+  bench.require(bench.model().counter(reg_flushes(0)) == 0, "stimulus: flushed before the raised limit");
+  bench.clear_stats();
+  bench.run(20000);
+  for (int i = 0; i < kInputs; ++i)
+    if (bench.stalls(i) != 0)
+      bench.fail("input " + std::to_string(i) + " stalled " + std::to_string(bench.stalls(i)) +
+                 " cycles behind a flushed output");
+  const size_t before = bench.sent(0).size();
+  bench.set_sink(0, random_sink(bench, 0.7));
+  bench.run(5000);
+  bench.on_edge = nullptr;
+  bench.set_sink(0, nullptr);
+  bench.finish();
+  bench.require(bench.model().counter(reg_flushes(0)) == 1, "one flush");
+  bench.require(whole_packets(bench, 0, before) >= 10, "stimulus: few packets after the output resumed");
+}
+
+// Every waiting packet of a flushed output is marked within 16 cycles of
+// the limit and leaves within 16 more: full queues on every input give
+// back their room in time
+RTR_TEST(flush_release, 600000) {
+  start(bench, 0x55 & ((1u << (2 * kInputs)) - 1));
+  bench.set_sink(0, [](uint64_t) { return false; });
+  const uint32_t limit = 3000;
+  bench.write(reg_holdoff(0), limit);
+  for (int i = 0; i < kInputs; ++i)
+    for (int n = 0; n < kQueueEntries + 1; ++n) send_packet(bench, i, 0x63, 3 + n % 5);
+  bench.wait_until([&] { return bench.model().flushing(0); }, limit + 2000, "the flush");
+  const uint64_t flush = bench.model().flush_edge(0);
+  for (int i = 0; i < kInputs; ++i)
+    bench.require(bench.model().packets_queued(static_cast<int>(i)) == static_cast<uint64_t>(kQueueEntries),
+                  "stimulus: queue of input " + std::to_string(i) + " not full at the flush");
+  uint64_t worst = 0;
+  for (int i = 0; i < kInputs; ++i) {
+    bench.wait_until([&] { return bench.input_idle(i); }, 200, "input " + std::to_string(i) + " to take its packet");
+  }
+  for (int i = 0; i < kInputs; ++i) {
+    // the 17th packet's first word was accepted once room showed
+    const uint64_t taken = bench.last_word_edge(i) - static_cast<uint64_t>(3 + kQueueEntries % 5) + 1;
+    worst = std::max(worst, taken - flush);
+  }
+  bench.figure("flush at the limit to the last input taking its next packet: " + std::to_string(worst) +
+               " cycles (bound 16 + 16 + 4, and the accepting edge)");
+  if (worst > 37) bench.fail("a queue held its room " + std::to_string(worst) + " cycles after the flush");
+  bench.set_sink(0, nullptr);
+  bench.finish();
+}
+
+// Review case P1: an output disabled at every offset from -4 to +4 cycles
+// around the edge that accepts a packet's last word. The packet's entry
+// must be released, or the input would stall for good.
+RTR_TEST(disable_offsets, 1500000) {
+  const int closing = kOutputs - 1;
+  for (int offset = -4; offset <= 4; ++offset) {
+    start(bench);
+    bench.set_sinks(random_sink(bench, 0.8));
+    send_packet(bench, 0, 0x64, 12);
+    bench.drain();
+    // the last word of 12 is accepted gap + 13 edges from now
+    const uint32_t gap = 8;
+    send_packet(bench, 0, 0x64, 12, 0.0, gap);
+    const uint64_t last_edge = bench.cycle() + gap + 13;
+    bench.run(static_cast<uint64_t>(static_cast<int>(gap) + 11 + offset));
+    bench.write(kRegOutEnable, ((1u << kOutputs) - 1) & ~(1u << closing));
+    const int64_t seen = static_cast<int64_t>(bench.apb_done_edge()) - static_cast<int64_t>(last_edge);
+    if (seen != offset)
+      bench.fail("stimulus: OUT_ENABLE cleared " + std::to_string(seen) + " edges after the last word, planned " +
+                 std::to_string(offset));
+    // more than a queue of packets must pass input 0 while the output is closed
+    for (int n = 0; n < 2 * kQueueEntries; ++n) send_packet(bench, 0, 0x64, 2 + n % 9);
+    bench.drain();
+    bench.check_registers();
+    // opened again, the output sends what is written after
+    bench.write(kRegOutEnable, (1u << kOutputs) - 1);
+    for (int n = 0; n < 4; ++n) send_packet(bench, 0, 0x64, 5);
+    bench.finish();
+    bench.require(bench.model().counter(reg_packets_out(closing)) >= 5, "packets on the reopened output");
+  }
+}
+
+// Outputs and inputs disabled and enabled again under traffic
+RTR_TEST(reenable, 3000000) {
+  start(bench);
+  bench.set_sinks(random_sink(bench, 0.75));
+  for (int step = 0; step < 30; ++step) {
+    for (int i = 0; i < kInputs; ++i)
+      for (int k = 0; k < 4; ++k)
+        send_packet(bench, i, 0x65, random_length(bench, 48), 0.1, static_cast<uint32_t>(bench.rng()() % 8));
+    bench.run(100 + bench.rng()() % 600);
+    bench.write(kRegOutEnable, static_cast<uint32_t>(bench.rng()()) & ((1u << kOutputs) - 1));
+    bench.run(bench.rng()() % 400);
+    if (step % 3 == 0) {
+      const int input = static_cast<int>(bench.rng()() % kInputs);
+      bench.write(kRegInEnable, ((1u << kInputs) - 1) & ~(1u << input));
+      bench.run(bench.rng()() % 50);
+      bench.write(kRegInEnable, (1u << kInputs) - 1);
+    }
+    bench.write(kRegOutEnable, (1u << kOutputs) - 1);
+  }
+  bench.finish();
+}
+
+}  // namespace rtrdv
