@@ -225,6 +225,7 @@ TOP_TESTS ?=
 TOP_TEST_DEPS ?=
 include dv/harness/harness.mk
 include dv/cmp/harness.mk
+include dv/rtr/harness.mk
 include dv/cmp/decoder/decoder.mk
 
 UNIT_RESULTS := $(UNIT_TESTS:%=$(TEST_DIR)/unit/%.result)
