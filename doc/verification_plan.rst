@@ -261,3 +261,56 @@ The compressor has a reference model of its own in ``dv/cmp/model/``, written fr
      - Single and double errors in ring words (corrected and counted once, or the packet poisoned and counted), and a hold-off of several frames with upsets every 10,000 cycles, every packet unpoisoned and every correction counted once (review case C6)
    * - ``store_parity_cmp``, ``tmr_upsets_cmp``
      - Parity errors in the block store (coded with no compression, poisoned, counted), and one copy of every TMR register of the coder, the queue, the packetizer and the host flipped under traffic, with no other packet changed (review cases C2, C3, C7)
+
+Downlink packet router
+----------------------
+
+The router has its own transaction-level model in ``dv/rtr/model/``, written from its part of the interface specification without reading the RTL, and a harness in ``dv/rtr/harness/`` around the Verilated ``mlg_rtr_top`` in its wrapper. The harness drives every input with packets and every output with backpressure, and hands the model the words that each input actually accepted. The model applies the input checks, the route table and admission, and keeps each input's queued packets. Every packet that leaves an output is compared with the model bit for bit, start, last and poison flags included, in order per input and output. The order between inputs is left to the deficit round robin, so the harness checks each packet's wait against the specification's service bound instead. At the end of every test each register and counter is read and compared with the model.
+
+Timing enters the model only where the specification gives a rule in cycles: routes are taken from the table as it stands after the edge of word 0, enable edges, the hold-off count and reset. Around a close or an opening of an output the model allows a packet to be sent or released, and it then checks that every packet is sent or counted in FLUSHED exactly once. Upsets are put into the ring SRAM models and the TMR copies through VPI. A ring word is found by its content (data and check bits), so the tests do not depend on how the rings are allocated.
+
+Each test runs on the default build as ``NAME_rtr`` and on the small build as ``NAME_rtr_small``, except the three that need two outputs (``multicast_rates``, ``multicast_upset`` and ``holdoff_flush``). ``make rtr-model-selftest`` runs the model's self-test, which is also the top-level test ``rtr_model_selftest``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it shows
+   * - ``reset_values``, ``apb_first_cycle``, ``refusals``, ``counters_irq``
+     - Reset values and access types of every register, an access in the first cycle after reset, every refusal of MAX_WORDS and QUANTUM (the sequence of review case P6 and a value above 256, review case P5), counters within four cycles of their events, causes and interrupt lines
+   * - ``traffic``, ``malformed``
+     - Random legal packets with bubbles, random backpressure and multicast under a random route table, and every malformed kind at several word positions, a start flag inside a packet, idle packets and inputs disabled inside a packet
+   * - ``routing``, ``route_timing``
+     - First match, masks, invalid entries, the default route, the unpermitted packet of review case P3, unrouted packets, table, default route and quantum changes under traffic, and a route write from three edges before to three edges after word 0
+   * - ``multicast_rates``, ``back_to_back``, ``latency``
+     - Multicast with the outputs at 95% and 35% ready, back-to-back packets of odd and even lengths each taking L + (L mod 2) cycles (review case P4), and the first word within 10 cycles at an idle output
+   * - ``full_queue``, ``full_ring``
+     - The queue of review case P2 (the next first word sees ``rin_tready`` low) and full rings at several MAX_WORDS values on every input at once
+   * - ``holdoff_flush``, ``holdoff_single``, ``flush_release``
+     - An output stuck for 20,000 cycles under traffic with no input stall and the other output's rate within 5% (review case P1), a hold-off limit raised in a stall, and full queues given back within the flush bound
+   * - ``disable_offsets``, ``reenable``
+     - An output disabled at every offset from -4 to +4 cycles around a packet's last word (review case P1), and outputs and inputs disabled and enabled under traffic
+   * - ``ring_upsets``, ``multicast_upset``, ``poison_holdoff``, ``upset_rate``
+     - Single errors corrected, written back and counted once, double errors sent poisoned, a single error in a multicast word with the second output 0 to 4 cycles behind (review case P7), a double error counted once through a hold of 10,000 cycles (review case P8), and upsets every 10,000 cycles under traffic
+   * - ``tmr_upsets``, ``tmr_held_output``
+     - One copy of every TMR register of the core flipped under traffic, and every copy in turn while an output holds a word through a stall (review case P9), each counted once in TMR_FIXES with nothing else changed
+   * - ``reset_midtraffic``, ``reset_packet_positions``, ``wsafe_traffic``, ``wrapper_instructions``
+     - Resets under traffic and at five word positions of an output packet with the next packet whole, W_SAFE under traffic held past the hold-off limit with no flush, and every wrapper instruction through the serial port
+   * - ``throughput``, ``fairness``
+     - The measured targets below
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Measured by
+   * - No input stall over 1,000 packets per input, with 26-word packets on input 0, packets of up to 104 words at one per 129 cycles multicast on input 1 and inputs 2 and 3 at 10% each, both outputs ready
+     - ``throughput_rtr`` and ``throughput_rtr_small``
+   * - A backlogged output sends a packet of L words in L + (L mod 2) cycles
+     - ``back_to_back_rtr`` and ``back_to_back_rtr_small``
+   * - First word within 10 cycles of the last input word at an idle output
+     - ``latency_rtr`` and ``latency_rtr_small``
+   * - While input 0 floods both outputs with 256-word packets, no stall on the other inputs and no wait past the service bound, and each backlogged input's quantum share of each output within 5%
+     - ``fairness_rtr`` and ``fairness_rtr_small``
+   * - Every single error corrected and every double error poisoned with upsets every 10,000 cycles
+     - ``upset_rate_rtr`` and ``upset_rate_rtr_small``
