@@ -14,9 +14,11 @@ constexpr uint64_t kWriteWindow = 10;
 // A closed output has marked every waiting entry by then: 16 entries at
 // one per cycle, with room for the close to take effect
 constexpr uint64_t kSweepWindow = 40;
-// Release of an entry whose done bits are all set, and the room at
-// rin_tready within four cycles of that
-constexpr uint64_t kReleaseMargin = 8;
+// Room given back shows at rin_tready within four cycles. The time from the
+// last done bit to the release is not specified, so it gets as long again
+// and more.
+constexpr uint64_t kReturnMargin = 8;
+constexpr uint64_t kReleaseMargin = 16;
 
 }  // namespace
 
@@ -149,7 +151,7 @@ void Model::drop(int input, int kind) {
   Input& in = inputs_[input];
   in.words.clear();
   in.route_pending = false;
-  in.reservation_until = edge_ + kReleaseMargin;
+  in.reservation_until = edge_ + kReturnMargin;
 }
 
 uint32_t Model::route(int input, uint16_t apid, int* drop_kind) const {
@@ -283,7 +285,7 @@ void Model::queue_packet(int input) {
   queues_[input].push_back(std::move(p));
   in.words.clear();
   in.state = InputState::Idle;
-  in.reservation_until = edge_ + kReleaseMargin;
+  in.reservation_until = edge_ + kReturnMargin;
 }
 
 void Model::end_edge() {
@@ -559,7 +561,8 @@ void Model::holdoff_edge(int output, bool tvalid, bool tready, bool forced) {
     return;
   }
   ++holdoff_count_[output];
-  if (holdoff_[output] == 0 || flushing_[output] || holdoff_count_[output] != holdoff_[output]) return;
+  // a limit written below the count flushes at the next stalled edge
+  if (holdoff_[output] == 0 || flushing_[output] || holdoff_count_[output] < holdoff_[output]) return;
   flushing_[output] = true;
   flush_edge_[output] = edge_;
   count(reg_flushes(output));
