@@ -223,3 +223,46 @@ RTR_TEST(route_timing, 400000) {
 }
 
 }  // namespace rtrdv
+
+namespace rtrdv {
+
+using namespace rtr;
+
+// An input enabled from three edges before to three edges after a start
+// flag, and disabled around a packet's last word: a word is handled in the
+// state before its edge, and a last word taken at the disabling edge queues
+// its packet
+RTR_TEST(enable_edges, 600000) {
+  start(bench);
+  const uint32_t all = (1u << kInputs) - 1;
+  for (int input = 0; input < kInputs; ++input)
+    for (int offset = -3; offset <= 3; ++offset) {
+      // enable: word 0 is accepted at the edge gap + 2 from now
+      bench.write(kRegInEnable, all & ~(1u << input));
+      bench.drain();
+      const uint32_t gap = 6;
+      send_packet(bench, input, 0x78, 5, 0.0, gap);
+      const uint64_t word0_edge = bench.cycle() + gap + 2;
+      bench.run(gap - static_cast<uint64_t>(offset));
+      bench.write(kRegInEnable, all);
+      if (static_cast<int64_t>(word0_edge) - static_cast<int64_t>(bench.apb_done_edge()) != offset)
+        bench.fail("stimulus: IN_ENABLE set off the planned edge");
+      bench.drain();
+
+      // disable: the last of 9 words is accepted at the edge gap + 10 from now
+      send_packet(bench, input, 0x78, 9, 0.0, gap);
+      const uint64_t last_edge = bench.cycle() + gap + 10;
+      bench.run(static_cast<uint64_t>(static_cast<int>(gap) + 8 + offset));
+      bench.write(kRegInEnable, all & ~(1u << input));
+      if (static_cast<int64_t>(bench.apb_done_edge()) - static_cast<int64_t>(last_edge) != offset)
+        bench.fail("stimulus: IN_ENABLE cleared off the planned edge");
+      bench.write(kRegInEnable, all);
+      bench.drain();
+    }
+  bench.finish();
+  uint32_t disabled = 0;
+  for (int i = 0; i < kInputs; ++i) disabled += bench.model().counter(reg_drop(i, kDropDisabled));
+  bench.require(disabled == 3u * kInputs, "stimulus: DISABLED drops at the offsets before the last word");
+}
+
+}  // namespace rtrdv
