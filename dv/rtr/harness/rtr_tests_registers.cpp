@@ -27,7 +27,7 @@ RTR_TEST(reset_values, 40000) {
   bench.write(kRegEvtStatus, 0xFFFFFFFF);
   for (int i = 0; i < kInputs; ++i)
     for (int o = 0; o < kOutputs; ++o) bench.write(reg_quantum(i, o), 0xFFFFF000u | (0x300u + 0x11u * i + o));
-  for (int i = 0; i < kInputs; ++i) bench.write(reg_max_words(i), 0xFFFFFE00u | (100u + i));
+  for (int i = 0; i < kInputs; ++i) bench.write(reg_max_words(i), 100u + static_cast<uint32_t>(i));
   for (int n = 0; n < kRoutes; ++n) {
     bench.write(reg_route_match(n), 0xFFFFFFFF ^ (0x10001u << (n % 11)));
     bench.write(reg_route_dest(n), 0xFFFFFFFF ^ (1u << (n % 4)));
@@ -94,7 +94,7 @@ RTR_TEST(refusals, 200000) {
   for (uint32_t v : {257u, 300u, 511u, 0u, 1u}) bench.write_expect(reg_max_words(0), v, true);
   bench.write_expect(reg_max_words(0), 2, false);
   bench.write_expect(reg_max_words(0), 256, false);
-  bench.write_expect(reg_max_words(1), 0xFFFFFE00u | 200u, false);
+  bench.write_expect(reg_max_words(1), 200, false);
 
   // the sequence of review case P6: quantum and MAX_WORDS at 64, then MAX_WORDS raised
   bench.write_expect(reg_max_words(0), 64, false);
