@@ -28,3 +28,15 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/mlg_cmp_host.v" -match "*apb_pstrb*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mlg_cmp_host.v" -match "*apb_pprot*"
 // No compressor register is wider than 24 bits.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mlg_cmp_host.v" -match "*apb_pwdata*"
+// The router's APB strobes and protection are ignored, as specified.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mlg_rtr_host.v" -match "*apb_pstrb*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mlg_rtr_host.v" -match "*apb_pprot*"
+// Destination bits above the build's outputs are ignored at the route lookup.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mlg_rtr_ingest.v" -match "*cfg_default_route*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mlg_rtr_ingest.v" -match "*cfg_route_dest*"
+// A router output reports the single errors of the words it reads before they
+// enter its buffer, so the correction at the buffer head is not reported again.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mlg_rtr_output.v" -match "*out_head_corrected*"
+// The scrub walk finds the waiting entries from the release index and the
+// valid bits, so the queue's tail index has no reader in the router core.
+lint_off -rule PINCONNECTEMPTY -file "*rtl/mlg_rtr_core.v" -match "*que_tail_index*"
