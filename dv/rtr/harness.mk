@@ -17,7 +17,7 @@ RTR_MODEL_HEADERS := $(wildcard dv/rtr/model/*.h) dv/model/wrapper_model.h
 
 HARNESSES += rtr
 rtr_TOP := mlg_rtr_top
-rtr_FILELIST := rtl/build_rtr.f
+rtr_FILELIST := rtl/mlg_rtr.f
 rtr_ASSERTS := $(sort $(wildcard dv/assert/mlg_rtr_*_chk.sv)) dv/assert/mlg_ram_2p_chk.sv
 # Makes the ring SRAM models and the TMR copies reachable from the upset tests
 rtr_VFLAGS := --vpi dv/rtr/verilator_public.vlt
