@@ -152,6 +152,7 @@ void Model::drop(int input, int kind) {
   in.words.clear();
   in.route_pending = false;
   in.reservation_until = edge_ + kReturnMargin;
+  in.returns.push_back({in.reservation_until, (max_words_[input] + 1) / 2, 1});
 }
 
 uint32_t Model::route(int input, uint16_t apid, int* drop_kind) const {
@@ -286,11 +287,13 @@ void Model::queue_packet(int input) {
   in.words.clear();
   in.state = InputState::Idle;
   in.reservation_until = edge_ + kReturnMargin;
+  in.returns.push_back({in.reservation_until, (max_words_[input] + 1) / 2 - queues_[input].back()->ring_words(), 0});
 }
 
 void Model::end_edge() {
   for (int i = 0; i < config_.inputs; ++i) {
     Input& in = inputs_[i];
+    while (!in.returns.empty() && in.returns.front().until <= edge_) in.returns.pop_front();
     if (!in.route_pending || in.state != InputState::InPacket) continue;
     in.route_pending = false;
     in.dest = route(i, in.apid, &in.route_drop);
@@ -700,10 +703,11 @@ bool Model::admission_certain_high(int input) const {
     words += p->ring_words();
   }
   const int need = (max_words_[input] + 1) / 2;
-  if (edge_ < in.reservation_until) {
-    ++entries;
-    words += need;
-  }
+  for (const auto& r : in.returns)
+    if (edge_ < r.until) {
+      entries += r.entries;
+      words += r.words;
+    }
   return entries < kQueueEntries && words <= config_.ring_words() - need;
 }
 

@@ -232,6 +232,14 @@ class Model {
     uint64_t serial = 0;
     // edge until which the last reservation may still be held
     uint64_t reservation_until = 0;
+    // room that ended packets and drops give back, and the edge by which
+    // rin_tready shows it
+    struct Return {
+      uint64_t until = 0;
+      int words = 0;
+      int entries = 0;
+    };
+    std::deque<Return> returns;
   };
 
   void count(uint32_t addr, uint32_t n = 1);
