@@ -2,6 +2,7 @@
 
 #include <algorithm>
 #include <cstdio>
+#include <cstdlib>
 
 #include "rtr_bits.h"
 
@@ -37,6 +38,7 @@ Bench::Bench(VerilatedContext* context, uint64_t seed, uint64_t max_cycles)
       rng_(seed),
       max_cycles_(max_cycles),
       wrapper_(new harness::WrapperPort(rtr::wbr_cells(kInputs, kOutputs))) {
+  trace_ = std::getenv("RTR_HARNESS_TRACE") != nullptr;
   Vmlg_rtr_top& t = *top_;
   t.clk = 0;
   t.wrck = 0;
@@ -83,6 +85,10 @@ void Bench::note(const std::string& text) {
 }
 
 void Bench::figure(const std::string& text) { std::printf("figure: %s\n", text.c_str()); }
+
+void Bench::trace(const std::string& text) {
+  if (trace_) note(text);
+}
 
 // ---------------------------------------------------------------------------
 // Clocks
@@ -228,6 +234,9 @@ void Bench::sample() {
     in.fire = reset_released_ && valid && ready;
     if (in.fire) in.fired = in.current.word;
     if (out_of_reset && !safe && valid && !ready) ++in.stalls;
+    if (trace_ && out_of_reset && valid && !ready && in.current.word.first)
+      trace("input " + std::to_string(i) + " start word held off, " + std::to_string(model_.queue(i).size()) +
+            " packets in the model's queue");
     if (!settled) continue;
     const rtr::InputState state = model_.input_state(i);
     if (state == rtr::InputState::InPacket && !ready)
@@ -273,6 +282,7 @@ void Bench::match_packet(int output) {
          ", which begins no packet the model has waiting (offered:" + (offered.empty() ? " none" : offered) + ")");
   }
   model_.begin_packet(output, found);
+  trace("output " + std::to_string(output) + " presents " + packet_name(*found));
   m.packet = found;
   m.expect = found->sent_words();
   m.index = 0;
@@ -392,6 +402,7 @@ void Bench::after_output(int output, bool safe) {
         model_.flush_word_accepted(output);
         m.flush_pending = false;
       }
+      trace("output " + std::to_string(output) + (whole ? " sent " : " cut ") + packet_name(*m.packet));
       m.last_end[m.packet->input] = edge;
       m.packet = nullptr;
       m.sent.push_back(m.current);
@@ -410,6 +421,7 @@ void Bench::after_edge() {
   if (reset_released_) model_.begin_edge(edge);
 
   // words first, then the register write of the same edge
+  std::vector<rtr::Packet*> ended;
   for (int i = 0; i < kInputs; ++i) {
     InputDriver& in = inputs_[i];
     if (!in.fire) continue;
@@ -418,19 +430,24 @@ void Bench::after_edge() {
     ++in.accepted;
     in.last_edge = edge;
     in.have = false;
-    // a packet that ends at an idle output is presented within the limit
+    if (in.fired.first) trace("input " + std::to_string(i) + " start word " + hex(in.fired.data));
     if (model_.packets_queued(i) != queued) {
-      rtr::Packet* p = model_.queue(i).back().get();
-      for (int o = 0; o < kOutputs; ++o) {
-        OutputMonitor& m = outputs_[o];
-        if (!((p->dest >> o) & 1) || p->fate[o] != rtr::Fate::Send) continue;
-        const auto waiting = model_.waiting(o);
-        if (!m.packet && !m.valid && m.last_accept_edge != edge && waiting.size() == 1 && waiting[0] == p &&
-            model_.output_open(o) && !model_.flushing(o))
-          m.latency_from[p] = edge;
-      }
+      ended.push_back(model_.queue(i).back().get());
+      trace("input " + std::to_string(i) + " queued " + packet_name(*ended.back()) + " for outputs " +
+            std::to_string(ended.back()->dest));
     }
   }
+  // a packet that ends at an idle output, with no other waiting there, is
+  // presented within the limit
+  for (rtr::Packet* p : ended)
+    for (int o = 0; o < kOutputs; ++o) {
+      OutputMonitor& m = outputs_[o];
+      if (!((p->dest >> o) & 1) || p->fate[o] != rtr::Fate::Send) continue;
+      const auto waiting = model_.waiting(o);
+      if (!m.packet && !m.valid && m.last_accept_edge != edge && waiting.size() == 1 && waiting[0] == p &&
+          model_.output_open(o) && !model_.flushing(o))
+        m.latency_from[p] = edge;
+    }
 
   if (apb_fire_) {
     apb_done_ = true;
@@ -452,6 +469,7 @@ void Bench::after_edge() {
       if (expect == rtr::Refusal::Accepted && apb_slverr_)
         fail("write of " + hex(apb_wdata_) + " to " + hex(apb_addr_) + " refused with PSLVERR");
       model_.write(apb_addr_, apb_wdata_, apb_slverr_);
+      trace("write " + hex(apb_wdata_) + " to " + hex(apb_addr_) + (apb_slverr_ ? " refused" : ""));
       if ((apb_addr_ & 0xFFF) == rtr::kRegInEnable) in_enable_edge_ = edge;
     } else if (apb_slverr_) {
       fail("PSLVERR on the read of " + hex(apb_addr_));

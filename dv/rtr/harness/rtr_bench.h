@@ -75,6 +75,8 @@ class Bench {
   }
   void note(const std::string& text);
   void figure(const std::string& text);
+  // Events of every port, printed when RTR_HARNESS_TRACE is set
+  void trace(const std::string& text);
 
   // reset
   void assert_reset(bool keep_apb = false);
@@ -219,6 +221,7 @@ class Bench {
   uint64_t reset_asserted_ = 0;
   bool apb_strict_ = false;
   bool sample_safe_ = false;
+  bool trace_ = false;
   uint64_t in_enable_edge_ = 0;
 
   // time and the wrapper
