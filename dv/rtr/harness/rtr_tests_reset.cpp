@@ -43,7 +43,8 @@ RTR_TEST(reset_packet_positions, 1000000) {
       bench.set_sink(0, [&bench, held](uint64_t) { return !held || bench.rng()() % 2; });
       send_packet(bench, 0, 0x51, length);
       const uint64_t cut_before = bench.packets_cut(0);
-      bench.wait_until([&] { return bench.output_busy(0) &&
+      // word position is on the port when rout_tvalid is high after that many were taken
+      bench.wait_until([&] { return bench.output_valid(0) &&
                                     bench.model().counter(reg_words_out(0)) == static_cast<uint32_t>(position); },
                        5000, "word " + std::to_string(position) + " on the port");
       bench.assert_reset();

@@ -155,10 +155,13 @@ RTR_TEST(poison_holdoff, 400000) {
   start(bench, 0x55 & ((1u << (2 * kInputs)) - 1));
   RingAccess ring(kRingWords);
   bench.set_sinks(stuck_low());
-  for (int n = 0; n < 3; ++n) send_packet(bench, 0, 0x42, 20);
+  // the packet on the port is long enough that no word of the two behind it
+  // can be read ahead
+  send_packet(bench, 0, 0x42, 64);
+  for (int n = 0; n < 2; ++n) send_packet(bench, 0, 0x42, 20);
   bench.wait_until([&] { return bench.input_idle(0) && bench.output_busy(0); }, 2000, "the packets");
   bench.run(50);
-  const auto waiting = untouched(bench);
+  const auto waiting = bench.model().waiting(0, 0);
   bench.require(waiting.size() == 2, "stimulus: two packets waiting behind the one on the port");
   inject(bench, ring, waiting[0], 3, random_bits(bench, 2));
   inject(bench, ring, waiting[1], 2, random_bits(bench, 1));
@@ -257,7 +260,9 @@ RTR_TEST(upset_rate, 3000000) {
     }
     // a short stall builds a backlog to put the upset in
     bench.set_sinks(stuck_low());
-    bench.run(200);
+    for (int i = 0; i < kInputs; ++i)
+      for (int k = 0; k < 3; ++k) send_packet(bench, i, 0x45, random_length(bench, 24));
+    bench.run(400);
     const auto waiting = untouched(bench);
     if (waiting.empty()) bench.fail("stimulus: no waiting packet for the upset");
     Packet* p = waiting[bench.rng()() % waiting.size()];
