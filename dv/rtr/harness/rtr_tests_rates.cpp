@@ -46,6 +46,10 @@ RTR_TEST(multicast_rates, 3000000) {
 RTR_TEST(back_to_back, 2000000) {
   start(bench);
   for (int o = 0; o < kOutputs; ++o) bench.write(reg_quantum(0, o), 4000);
+  // a short MAX_WORDS keeps the small ring ahead of the output
+  bench.write(kRegInEnable, 0);
+  bench.write_expect(reg_max_words(0), 40, false);
+  bench.write(kRegInEnable, (1u << kInputs) - 1);
   bench.set_sinks(stuck_low());
   std::vector<int> lengths;
   for (int n = 0; n < 400; ++n) lengths.push_back(4 + static_cast<int>(bench.rng()() % 37));
@@ -56,18 +60,22 @@ RTR_TEST(back_to_back, 2000000) {
   bench.drain();
   for (int o = 0; o < kOutputs; ++o) {
     const auto& sent = bench.sent(o);
-    uint64_t checked = 0, cycles = 0, words = 0, odd = 0, odd_with_gap = 0;
+    uint64_t checked = 0, cycles = 0, words = 0, odd = 0, odd_with_gap = 0, late = 0;
+    std::string first_late;
     for (size_t k = 0; k + 1 < sent.size(); ++k) {
       const Sent& a = sent[k];
       const Sent& b = sent[k + 1];
-      // only packets that were waiting when the one before them began
-      if (b.input_last_edge > a.first_edge) continue;
+      // only packets that were queued, within the latency limit of their
+      // last word, when the one before them began
+      if (b.input_last_edge + kLatencyLimit > a.first_edge) continue;
       const uint64_t bound = static_cast<uint64_t>(a.length + a.length % 2);
       const uint64_t seen = b.first_edge - a.first_edge;
-      if (seen > bound || seen < static_cast<uint64_t>(a.length))
-        bench.fail("output " + std::to_string(o) + ": packet of " + std::to_string(a.length) + " words took " +
-                   std::to_string(seen) + " cycles to the next first word, expected at most " + std::to_string(bound) +
-                   " (packet " + std::to_string(k) + ")");
+      if (seen < static_cast<uint64_t>(a.length))
+        bench.fail("output " + std::to_string(o) + ": next first word inside a packet of " + std::to_string(a.length) +
+                   " words");
+      if (seen > bound && late++ == 0)
+        first_late = "packet " + std::to_string(k) + " of " + std::to_string(a.length) + " words took " +
+                     std::to_string(seen) + " cycles to the next first word, expected at most " + std::to_string(bound);
       ++checked;
       cycles += seen;
       words += static_cast<uint64_t>(a.length);
@@ -76,11 +84,14 @@ RTR_TEST(back_to_back, 2000000) {
         odd_with_gap += seen > static_cast<uint64_t>(a.length);
       }
     }
-    bench.require(checked > 300, "stimulus: too few back-to-back packets at output " + std::to_string(o));
     bench.figure("output " + std::to_string(o) + ": " + std::to_string(checked) +
                  " back-to-back packets of 4 to 40 words within L + (L mod 2) cycles, " + rate(words, cycles) +
                  " words per cycle, " + std::to_string(odd_with_gap) + " of " + std::to_string(odd) +
-                 " odd lengths with the idle cycle");
+                 " odd lengths with the idle cycle, " + std::to_string(late) + " over the bound");
+    bench.require(checked > 300, "stimulus: too few back-to-back packets at output " + std::to_string(o));
+    if (late)
+      bench.fail("output " + std::to_string(o) + ": " + std::to_string(late) + " of " + std::to_string(checked) +
+                 " packets over L + (L mod 2) cycles, the first: " + first_late);
   }
   bench.finish();
 }

@@ -91,7 +91,7 @@ RTR_TEST(traffic, 3000000) {
   uint64_t sent = 0;
   for (int o = 0; o < kOutputs; ++o) sent += whole_packets(bench, o);
   bench.figure("packets sent whole " + std::to_string(sent));
-  bench.require(sent > 300, "stimulus: too few packets routed");
+  bench.require(sent > 60u * kInputs, "stimulus: too few packets routed");
 }
 
 // Every malformed kind at several positions, with good packets between

@@ -120,7 +120,7 @@ RTR_TEST(ring_upsets, 2000000) {
   bench.finish();
   bench.figure(std::to_string(singles) + " single errors corrected and counted once, " + std::to_string(doubles) +
                " double errors sent poisoned");
-  bench.require(singles >= 20 && doubles >= 20, "stimulus: too few upsets");
+  bench.require(singles >= 4 * kInputs && doubles >= 4 * kInputs, "stimulus: too few upsets");
 }
 
 // Review case P7: a single error in a multicast word, read by output 0 and
@@ -182,8 +182,10 @@ namespace {
 // TMR registers of the router core, which count in its TMR_FIXES
 std::vector<int> core_registers(Bench& bench, TmrAccess& tmr) {
   std::vector<int> regs;
-  for (int r = 0; r < tmr.registers(); ++r)
+  for (int r = 0; r < tmr.registers(); ++r) {
+    bench.trace("TMR register " + tmr.name(r) + " of " + std::to_string(tmr.width(r)) + " bits");
     if (tmr.name(r).find("wrap") == std::string::npos) regs.push_back(r);
+  }
   if (regs.empty()) bench.fail("no TMR register found through VPI");
   return regs;
 }
