@@ -198,3 +198,43 @@ RTR_TEST(reenable, 3000000) {
 }
 
 }  // namespace rtrdv
+
+namespace rtrdv {
+
+using namespace rtr;
+
+// The hold-off count at its limit: a stall of HOLDOFF - 1 edges leaves the
+// packet whole, one of HOLDOFF edges flushes it, and an accepted word
+// starts the count again
+RTR_TEST(holdoff_exact, 600000) {
+  for (uint32_t limit : {1u, 2u, 7u, 50u}) {
+    for (uint32_t stall : {limit - 1, limit, limit + 3}) {
+      start(bench, 0x55 & ((1u << (2 * kInputs)) - 1));
+      bench.write(reg_holdoff(0), limit);
+      const uint32_t flushes = bench.model().counter(reg_flushes(0));
+      // ready rises at the edge after the count reaches the stall length
+      bench.set_sink(0, [&bench, stall](uint64_t) { return bench.model().holdoff_count(0) >= stall; });
+      send_packet(bench, 0, 0x66, 20);
+      bench.wait_until([&] { return bench.output_busy(0); }, 200, "the first word");
+      bench.wait_until([&] { return !bench.output_busy(0); }, 2000, "the packet to end or be cut");
+      bench.set_sink(0, nullptr);
+      const bool flushed = bench.model().counter(reg_flushes(0)) != flushes;
+      if (flushed != (stall >= limit))
+        bench.fail("stimulus: the model's flush after a stall of " + std::to_string(stall) + " edges at a limit of " +
+                   std::to_string(limit));
+      bench.finish();
+    }
+
+    // stalls one edge short of the limit, each ended by an accepted word
+    if (limit < 2) continue;
+    start(bench, 0x55 & ((1u << (2 * kInputs)) - 1));
+    bench.write(reg_holdoff(0), limit);
+    bench.set_sink(0, [&bench, limit](uint64_t) { return bench.model().holdoff_count(0) >= limit - 1; });
+    send_packet(bench, 0, 0x66, 30);
+    send_packet(bench, 0, 0x66, 9);
+    bench.finish();
+    bench.require(bench.model().counter(reg_flushes(0)) == 0, "stimulus: the model flushed on short stalls");
+  }
+}
+
+}  // namespace rtrdv
