@@ -122,7 +122,8 @@ void Model::reset() {
   was_closed_.fill(true);
   closed_change_.fill(edge_);
   open_pending_.fill(false);
-  flush_on_last_.fill(0);
+  begun_closed_.fill(0);
+  last_end_.fill(edge_);
 }
 
 void Model::count(uint32_t addr, uint32_t n) {
@@ -450,8 +451,6 @@ Expect Model::read(uint32_t addr) const {
     const int o = static_cast<int>((addr - kRegOutputCounters0) / 0x20);
     const uint32_t word = (addr - kRegOutputCounters0) % 0x20 / 4;
     e.value = (o < M && word < 5) ? counter(addr) : 0;
-    // a flush that met a last word leaves its packet counted either way
-    if (o < M && flush_on_last_[o] > 0 && (word == 0 || word == 2 || word == 3)) e.mask = 0;
   }
   return e;
 }
@@ -467,6 +466,7 @@ void Model::update_closed(int output) {
     was_closed_[output] = true;
     open_pending_[output] = false;
     closed_change_[output] = edge_;
+    begun_closed_[output] = 0;
     for (int i = 0; i < config_.inputs; ++i)
       for (auto& p : queues_[i])
         if (!p->done[output] && !p->begun[output]) p->fate[output] = Fate::Either;
@@ -528,6 +528,14 @@ void Model::begin_packet(int output, Packet* packet) {
     p->done_edge[output] = edge_;
     count(reg_flushed(output));
   }
+  // a closed output sends only what it had begun to read: the packet at the
+  // port and up to three after it, and none once it flushes
+  if (was_closed_[output] && !open_pending_[output]) {
+    if (flushing_[output])
+      error("output " + std::to_string(output) + " began a packet while flushing");
+    else if (++begun_closed_[output] > 3)
+      error("output " + std::to_string(output) + " began more than three packets after it was disabled");
+  }
   packet->begun[output] = true;
   current_[output] = packet;
 }
@@ -542,8 +550,8 @@ void Model::end_packet(int output, Packet* packet) {
     count(reg_poisoned(output));
     err_status_ |= 1u << kErrPoisoned;
   }
-  if (flushing_[output] && current_[output] == packet) ++flush_on_last_[output];
   current_[output] = nullptr;
+  last_end_[output] = edge_;
   update_closed(output);
   release_done();
 }
@@ -553,6 +561,7 @@ void Model::cut_packet(int output, Packet* packet) {
   packet->done_edge[output] = edge_;
   count(reg_flushed(output));
   current_[output] = nullptr;
+  last_end_[output] = edge_;
   update_closed(output);
   release_done();
 }
@@ -582,7 +591,10 @@ void Model::flush_word_accepted(int output) {
 void Model::release_done() {
   for (int o = 0; o < config_.outputs; ++o) {
     if (!was_closed_[o]) continue;
-    const uint64_t closed_at = closed_change_[o];
+    // a disabled output may still send what it had begun to read, so the
+    // sweep is certain only once it has been idle; a flush releases at once
+    if (!flushing_[o] && current_[o] != nullptr) continue;
+    const uint64_t closed_at = flushing_[o] ? closed_change_[o] : std::max(closed_change_[o], last_end_[o]);
     for (int i = 0; i < config_.inputs; ++i)
       for (auto& p : queues_[i]) {
         if (p->done[o] || p->begun[o] || p->fate[o] == Fate::Send) continue;
@@ -729,7 +741,9 @@ bool Model::certainly_not_empty(int input) const {
 }
 
 uint64_t Model::service_bound(int input, int output) const {
-  uint64_t bound = 8 * static_cast<uint64_t>(config_.inputs);
+  uint64_t largest = 0;
+  for (int j = 0; j < config_.inputs; ++j) largest = std::max<uint64_t>(largest, static_cast<uint64_t>(max_words_[j]));
+  uint64_t bound = 7 + 4 * (largest + largest % 2);
   for (int j = 0; j < config_.inputs; ++j) {
     if (j == input) continue;
     const uint64_t w = quantum_[j][output] + static_cast<uint64_t>(max_words_[j]) - 1;

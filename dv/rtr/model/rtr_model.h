@@ -165,16 +165,14 @@ class Model {
   std::vector<Packet*> candidates(int output);
   void begin_packet(int output, Packet* packet);
   void output_word(int output);
-  // Last word accepted: the packet is sent whole (or, when the hold-off limit
-  // met its last word, flushed after all)
+  // Last word accepted: the packet is sent whole, also when the hold-off
+  // limit met its last word on the port
   void end_packet(int output, Packet* packet);
   // A cut packet: its presented word was accepted after a flush
   void cut_packet(int output, Packet* packet);
   void holdoff_edge(int output, bool tvalid, bool tready, bool forced);
   bool flushing(int output) const { return flushing_[output]; }
   uint64_t flush_edge(int output) const { return flush_edge_[output]; }
-  // Last-word flushes whose packet may count either way
-  int flush_on_last(int output) const { return flush_on_last_[output]; }
   // The presented word of a flushed output was accepted: it opens
   void flush_word_accepted(int output);
 
@@ -274,7 +272,9 @@ class Model {
   std::array<bool, kMaxOutputs> was_closed_{};
   std::array<uint64_t, kMaxOutputs> closed_change_{};
   std::array<bool, kMaxOutputs> open_pending_{};
-  std::array<int, kMaxOutputs> flush_on_last_{};
+  // packets begun since the output closed, and the edge its last one ended
+  std::array<int, kMaxOutputs> begun_closed_{};
+  std::array<uint64_t, kMaxOutputs> last_end_{};
 
   std::vector<std::string> errors_;
 };

@@ -342,6 +342,39 @@ void test_outputs() {
   check_eq<size_t>(d.model.errors().size(), 0, "model errors");
   check(d.model.errors().empty() || (std::printf("%s\n", d.model.errors()[0].c_str()), false), "first model error");
 
+  // a disabled output sends what it had begun to read, at most three after
+  // the one at its port, and a flushing one begins nothing
+  Driver closing(default_build());
+  open_all(closing);
+  for (uint32_t s = 0; s < 6; ++s) closing.words(0, framed(make_packet(rng, 0, s, 0x10, 4)));
+  Packet* current = closing.model.candidates(1)[0];
+  closing.model.begin_packet(1, current);
+  closing.write(kRegOutEnable, 1);
+  for (int k = 0; k < 4; ++k) {
+    for (int w = 0; w < 4; ++w) closing.model.output_word(1);
+    closing.model.end_packet(1, current);
+    if (k == 3) break;
+    current = closing.model.candidates(1)[0];
+    closing.model.begin_packet(1, current);
+  }
+  check(closing.model.errors().empty(), "three packets after the one at the port of a disabled output");
+  closing.model.begin_packet(1, closing.model.candidates(1)[0]);
+  check(!closing.model.errors().empty(), "a fourth packet after the disable is an error");
+  Driver flush(default_build());
+  open_all(flush);
+  flush.write(reg_holdoff(0), 3);
+  for (uint32_t s = 0; s < 2; ++s) flush.words(0, framed(make_packet(rng, 0, s, 0x10, 4)));
+  Packet* held = flush.model.candidates(0)[0];
+  flush.model.begin_packet(0, held);
+  for (int w = 0; w < 3; ++w) flush.model.output_word(0);
+  for (int k = 0; k < 3; ++k) flush.model.holdoff_edge(0, true, false, false);
+  check(flush.model.flushing(0), "flush with the last word on the port");
+  flush.model.output_word(0);
+  flush.model.end_packet(0, held);
+  flush.model.flush_word_accepted(0);
+  check_eq<uint32_t>(flush.model.counter(reg_packets_out(0)), 1, "a last word on the port at the flush counts as sent");
+  check_eq<uint32_t>(flush.model.counter(reg_flushed(0)), 0, "and not as flushed");
+
   // passing over a packet that had to be sent is an error
   Driver e(default_build());
   open_all(e);
@@ -367,8 +400,8 @@ void test_upsets() {
   check(p->poisoned(), "double error poisons");
   check_eq<uint32_t>(p->sent_words()[4], p->words[4] ^ 3, "double error sent as stored");
   check_eq<uint32_t>(d.model.counter(kRegUncorrectable), 1, "UNCORRECTABLE once per packet");
-  // service bound with the reset registers: three others of W = 511
-  check_eq<uint64_t>(d.model.service_bound(0, 0), 3 * (511 + 170) + 32, "B_io at reset");
+  // the specification's example: four inputs, MAX_WORDS = QUANTUM = 256
+  check_eq<uint64_t>(d.model.service_bound(0, 0), 3074, "B_io at reset");
 }
 
 void test_admission() {
