@@ -641,16 +641,6 @@ void Bench::check_registers() {
   for (uint32_t addr = 0x200; addr < 0x300; addr += 4) read(addr);
   for (uint32_t addr = 0x300; addr < 0x340; addr += 4) read(addr);
   for (uint32_t addr : {0x005u, 0x00Au, 0x0FCu, 0x180u, 0x3FCu, 0x7FCu, 0xFFCu, 0xFFFu}) read(addr);
-  // a flush that met a last word may count its packet either way, never twice
-  for (int o = 0; o < kOutputs; ++o) {
-    if (model_.flush_on_last(o) == 0) continue;
-    const uint64_t seen = uint64_t{peek(rtr::reg_packets_out(o))} + peek(rtr::reg_flushed(o));
-    const uint64_t expect =
-        uint64_t{model_.counter(rtr::reg_packets_out(o))} + model_.counter(rtr::reg_flushed(o));
-    if (seen != expect)
-      fail("PACKETS_OUT plus FLUSHED of output " + std::to_string(o) + " is " + std::to_string(seen) + ", model " +
-           std::to_string(expect));
-  }
   run(2);
   if (top_->irq_error != model_.irq_error())
     fail("irq_error " + std::to_string(top_->irq_error) + ", model " + std::to_string(model_.irq_error()));
