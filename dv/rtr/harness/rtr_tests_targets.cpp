@@ -92,7 +92,7 @@ RTR_TEST(throughput, 3000000) {
 // Input 0 floods both outputs with 256-word packets while the others offer
 // less than their quantum share: none of them stalls or waits past the
 // service bound. Then every input is backlogged and each gets its quantum
-// share of each output within 5%.
+// share of each output within 5%, whatever its packet length.
 RTR_TEST(fairness, 3000000) {
   start(bench);
   bench.set_service_check(true);
@@ -118,10 +118,11 @@ RTR_TEST(fairness, 3000000) {
   bench.drain();
   bench.finish();
 
-  // every input backlogged, with quanta and lengths that fill each turn exactly
+  // every input backlogged, with lengths that leave part of each quantum to
+  // carry over to the next turn
   start(bench);
   bench.set_service_check(true);
-  const int lengths[] = {256, 128, 256, 64};
+  const int lengths[] = {200, 99, 150, 50};
   const int quanta[] = {256, 512, 768, 1024};
   const int small_quanta[] = {256, 768};
   bench.write(kRegInEnable, 0);
@@ -138,9 +139,10 @@ RTR_TEST(fairness, 3000000) {
       if (bench.input_backlog(i) < 600) send_packet(bench, i, 0x60, lengths[i]);
   };
   bench.run(5000);
-  const uint64_t from = bench.cycle(), window = 100000;
+  const uint64_t from = bench.cycle(), window = 300000;
   bench.run(window);
   bench.on_edge = nullptr;
+  std::string unfair;
   for (int o = 0; o < kOutputs; ++o) {
     std::vector<uint64_t> words(static_cast<size_t>(kInputs));
     uint64_t all = 0;
@@ -154,11 +156,12 @@ RTR_TEST(fairness, 3000000) {
       const double seen = all ? static_cast<double>(words[static_cast<size_t>(i)]) / all : 0;
       bench.figure("backlogged, output " + std::to_string(o) + ", input " + std::to_string(i) + ": share " +
                    percent(seen) + ", quantum share " + percent(expect));
-      if (seen < expect * 0.95 || seen > expect * 1.05)
-        bench.fail("input " + std::to_string(i) + " got " + percent(seen) + " of output " + std::to_string(o) +
-                   ", quantum share " + percent(expect));
+      if ((seen < expect * 0.95 || seen > expect * 1.05) && unfair.empty())
+        unfair = "input " + std::to_string(i) + " got " + percent(seen) + " of output " + std::to_string(o) +
+                 ", quantum share " + percent(expect);
     }
   }
+  if (!unfair.empty()) bench.fail(unfair);
   bench.drain();
   bench.finish();
 }
