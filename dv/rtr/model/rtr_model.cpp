@@ -121,7 +121,6 @@ void Model::reset() {
   current_.fill(nullptr);
   was_closed_.fill(true);
   closed_change_.fill(edge_);
-  open_pending_.fill(false);
   begun_closed_.fill(0);
   last_end_.fill(edge_);
 }
@@ -464,7 +463,6 @@ void Model::update_closed(int output) {
   if (closed) {
     if (was_closed_[output]) return;
     was_closed_[output] = true;
-    open_pending_[output] = false;
     closed_change_[output] = edge_;
     begun_closed_[output] = 0;
     for (int i = 0; i < config_.inputs; ++i)
@@ -472,14 +470,10 @@ void Model::update_closed(int output) {
         if (!p->done[output] && !p->begun[output]) p->fate[output] = Fate::Either;
     return;
   }
+  // closed is a level: an output enabled again takes no new packet before
+  // its current one ends, but entries written from now on wait for it
   if (!was_closed_[output]) return;
-  if (current_[output] != nullptr) {
-    // opens at the next packet boundary
-    open_pending_[output] = true;
-    return;
-  }
   was_closed_[output] = false;
-  open_pending_[output] = false;
   closed_change_[output] = edge_;
   for (int i = 0; i < config_.inputs; ++i)
     for (auto& p : queues_[i])
@@ -530,7 +524,7 @@ void Model::begin_packet(int output, Packet* packet) {
   }
   // a closed output sends only what it had begun to read: the packet at the
   // port and up to three after it, and none once it flushes
-  if (was_closed_[output] && !open_pending_[output]) {
+  if (was_closed_[output]) {
     if (flushing_[output])
       error("output " + std::to_string(output) + " began a packet while flushing");
     else if (++begun_closed_[output] > 3)

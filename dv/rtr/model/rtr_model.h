@@ -271,7 +271,6 @@ class Model {
   std::array<Packet*, kMaxOutputs> current_{};
   std::array<bool, kMaxOutputs> was_closed_{};
   std::array<uint64_t, kMaxOutputs> closed_change_{};
-  std::array<bool, kMaxOutputs> open_pending_{};
   // packets begun since the output closed, and the edge its last one ended
   std::array<int, kMaxOutputs> begun_closed_{};
   std::array<uint64_t, kMaxOutputs> last_end_{};
