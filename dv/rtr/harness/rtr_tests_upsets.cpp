@@ -94,8 +94,10 @@ RTR_TEST(ring_upsets, 2000000) {
   int singles = 0, doubles = 0;
   for (int round = 0; round < 4; ++round) {
     bench.set_sinks(stuck_low());
+    // six packets must fit a ring beside the room for a largest one
+    const uint64_t longest = kRingWords >= 512 ? 60 : 28;
     for (int i = 0; i < kInputs; ++i)
-      for (int n = 0; n < 6; ++n) send_packet(bench, i, 0x40, 4 + static_cast<int>(bench.rng()() % 57));
+      for (int n = 0; n < 6; ++n) send_packet(bench, i, 0x40, 4 + static_cast<int>(bench.rng()() % (longest - 3)));
     bench.wait_until([&] { return bench.inputs_idle(); }, 20000, "the packets to be admitted");
     bench.run(100);
     std::vector<Injected> fixed;
