@@ -238,3 +238,64 @@ RTR_TEST(holdoff_exact, 600000) {
 }
 
 }  // namespace rtrdv
+
+namespace rtrdv {
+
+using namespace rtr;
+
+// The counterexamples of the router ordering models in the specification:
+// an output disabled and enabled again at once, an output disabled while a
+// long packet is on its port and the ring is written over, and packets for
+// one output only released at the head while the other output's send
+// pointer is still there
+RTR_TEST(ordering_cases, 2000000) {
+  const int closing = kOutputs - 1;
+  const uint32_t all = (1u << kOutputs) - 1;
+  start(bench);
+  bench.write(reg_route_match(0), route_match(0x101, 0x7FF, true));
+  bench.write(reg_route_dest(0), route_dest(0xF, 1));
+  bench.write(reg_route_match(1), route_match(0x102, 0x7FF, true));
+  bench.write(reg_route_dest(1), route_dest(0xF, 2));
+
+  // disabled and enabled again by back-to-back writes, with packets waiting
+  bench.set_sinks(random_sink(bench, 0.6));
+  for (int n = 0; n < 12; ++n) {
+    for (int i = 0; i < kInputs; ++i)
+      for (int k = 0; k < 3; ++k) send_packet(bench, i, 0x100, 2 + static_cast<int>(bench.rng()() % 6));
+    bench.run(20 + bench.rng()() % 40);
+    bench.write(kRegOutEnable, all & ~(1u << closing));
+    bench.write(kRegOutEnable, all);
+  }
+  bench.drain();
+
+  // disabled with a long packet on the port, while more packets fill the
+  // ring and queue behind it: its words must stay until its last is taken
+  for (int n = 0; n < 3; ++n) {
+    bench.set_sink(closing, [](uint64_t) { return false; });
+    send_packet(bench, 0, 0x100, 200);
+    bench.wait_until([&] { return bench.output_busy(closing); }, 2000, "the long packet on the port");
+    bench.run(10 + static_cast<uint64_t>(n) * 7);
+    bench.write(kRegOutEnable, all & ~(1u << closing));
+    for (int k = 0; k < 30; ++k) send_packet(bench, 0, 0x100, 40);
+    bench.run(3000);
+    bench.set_sink(closing, random_sink(bench, 0.5));
+    bench.wait_until([&] { return !bench.output_busy(closing); }, 10000, "the long packet to end");
+    bench.write(kRegOutEnable, all);
+    bench.drain();
+  }
+
+  // packets for each output alone, alternating, with both outputs busy
+  if (kOutputs > 1) {
+    bench.set_sink(0, random_sink(bench, 0.4));
+    bench.set_sink(1, random_sink(bench, 0.9));
+    for (int n = 0; n < 200; ++n)
+      for (int i = 0; i < kInputs; ++i)
+        send_packet(bench, i, static_cast<uint16_t>(n % 2 ? 0x101 : 0x102), 2 + static_cast<int>(bench.rng()() % 3));
+    bench.drain();
+  }
+  bench.set_sinks(nullptr);
+  bench.finish();
+  bench.require(whole_packets(bench, closing) > 50, "stimulus: few packets on the output that closes");
+}
+
+}  // namespace rtrdv
