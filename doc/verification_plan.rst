@@ -280,16 +280,16 @@ Each test runs on the default build as ``NAME_rtr`` and on the small build as ``
      - Reset values and access types of every register, an access in the first cycle after reset, every refusal of MAX_WORDS and QUANTUM (the sequence of review case P6 and a value above 256, review case P5), counters within four cycles of their events, causes and interrupt lines
    * - ``traffic``, ``malformed``
      - Random legal packets with bubbles, random backpressure and multicast under a random route table, and every malformed kind at several word positions, a start flag inside a packet, idle packets and inputs disabled inside a packet
-   * - ``routing``, ``route_timing``
-     - First match, masks, invalid entries, the default route, the unpermitted packet of review case P3, unrouted packets, table, default route and quantum changes under traffic, and a route write from three edges before to three edges after word 0
+   * - ``routing``, ``route_timing``, ``enable_edges``
+     - First match, masks, invalid entries, the default route, the unpermitted packet of review case P3, unrouted packets, table, default route and quantum changes under traffic, a route write and an input enable from three edges before to three edges after word 0, and an input disable around a packet's last word
    * - ``multicast_rates``, ``back_to_back``, ``latency``
      - Multicast with the outputs at 95% and 35% ready, back-to-back packets of odd and even lengths each taking L + (L mod 2) cycles (review case P4), and the first word within 10 cycles at an idle output
    * - ``full_queue``, ``full_ring``
      - The queue of review case P2 (the next first word sees ``rin_tready`` low) and full rings at several MAX_WORDS values on every input at once
-   * - ``holdoff_flush``, ``holdoff_single``, ``flush_release``
-     - An output stuck for 20,000 cycles under traffic with no input stall and the other output's rate within 5% (review case P1), a hold-off limit raised in a stall, and full queues given back within the flush bound
-   * - ``disable_offsets``, ``reenable``
-     - An output disabled at every offset from -4 to +4 cycles around a packet's last word (review case P1), and outputs and inputs disabled and enabled under traffic
+   * - ``holdoff_flush``, ``holdoff_single``, ``flush_release``, ``holdoff_exact``
+     - An output stuck for 20,000 cycles under traffic with no input stall and the other output's rate within 5% (review case P1), a hold-off limit raised in a stall, full queues given back within the flush bound, and stalls of HOLDOFF - 1, HOLDOFF and more edges
+   * - ``disable_offsets``, ``reenable``, ``ordering_cases``
+     - An output disabled at every offset from -4 to +4 cycles around a packet's last word (review case P1), outputs and inputs disabled and enabled under traffic, and the counterexamples of the router ordering models
    * - ``ring_upsets``, ``multicast_upset``, ``poison_holdoff``, ``upset_rate``
      - Single errors corrected, written back and counted once, double errors sent poisoned, a single error in a multicast word with the second output 0 to 4 cycles behind (review case P7), a double error counted once through a hold of 10,000 cycles (review case P8), and upsets every 10,000 cycles under traffic
    * - ``tmr_upsets``, ``tmr_held_output``
