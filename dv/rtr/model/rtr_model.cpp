@@ -374,8 +374,6 @@ void Model::write(uint32_t addr, uint32_t data, bool refused) {
   }
 }
 
-uint32_t Model::reg(uint32_t addr) const { return read(addr).value; }
-
 Expect Model::read(uint32_t addr) const {
   addr &= 0xFFF;
   Expect e;

@@ -198,7 +198,6 @@ class Model {
   // Registers and counters
   Expect read(uint32_t addr) const;
   uint32_t counter(uint32_t addr) const;
-  uint32_t reg(uint32_t addr) const;
   bool irq_error() const { return (err_status_ & err_enable_) != 0; }
   bool irq_event() const { return (evt_status_ & evt_enable_) != 0; }
   InputState input_state(int input) const { return inputs_[input].state; }
@@ -286,7 +285,6 @@ class Receiver {
   // True when the word ends a whole packet
   bool word(uint32_t data, bool first, bool last);
   bool open() const { return !words_.empty(); }
-  const std::vector<uint32_t>& open_words() const { return words_; }
   const std::vector<uint32_t>& packet() const { return done_; }
   uint64_t dropped() const { return dropped_; }
 
