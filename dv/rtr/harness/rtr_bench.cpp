@@ -735,6 +735,25 @@ void Bench::wrapper_load(mlg::WrapperInstruction instruction) {
     fail(std::string("WIR update to ") + mlg::wrapper_name(instruction) + " not seen");
 }
 
+void Bench::assert_wrapper_reset() {
+  top_->wrstn = 0;
+  top_->eval();
+  wrstn_ = false;
+  wrstn_release_pending_ = false;
+  wrck_seen_in_reset_ = 0;
+  wrapper_->reset();
+  if (wrapper_instruction_ != mlg::WrapperInstruction::Bypass) {
+    wrapper_previous_ = wrapper_instruction_;
+    wrapper_instruction_ = mlg::WrapperInstruction::Bypass;
+    wrapper_change_cycle_ = cycle_;
+  }
+}
+
+void Bench::release_wrapper_reset() {
+  wrstn_release_pending_ = true;
+  wrck_seen_in_reset_ = std::max<uint64_t>(wrck_seen_in_reset_, 1);
+}
+
 bool Bench::safe_possible() const {
   const uint64_t since = cycle_ - wrapper_change_cycle_;
   if (wrapper_instruction_ == mlg::WrapperInstruction::Safe)

@@ -148,6 +148,9 @@ class Bench {
   harness::WrapperPort& wrapper() { return *wrapper_; }
   void wrapper_wait(uint64_t timeout_wrck = 400000);
   void wrapper_load(mlg::WrapperInstruction instruction);
+  // wrstn alone: the WIR returns to WS_BYPASS at once
+  void assert_wrapper_reset();
+  void release_wrapper_reset();
   mlg::WrapperInstruction wrapper_instruction() const { return wrapper_instruction_; }
   uint64_t wrapper_change_cycle() const { return wrapper_change_cycle_; }
   bool safe_possible() const;

@@ -98,6 +98,61 @@ RTR_TEST(wsafe_traffic, 2000000) {
     bench.require(bench.model().counter(reg_flushes(o)) == 0, "stimulus: the model saw a flush");
 }
 
+// Each reset alone under traffic: wrstn in WS_BYPASS changes nothing, wrstn
+// under W_SAFE ends the forcing, and rst_n under W_SAFE keeps it
+RTR_TEST(wrapper_resets, 1000000) {
+  start(bench);
+  for (int o = 0; o < kOutputs; ++o) bench.write(reg_holdoff(o), 500);
+  bench.set_sinks(random_sink(bench, 0.8));
+  auto traffic = [&bench] {
+    for (int i = 0; i < kInputs; ++i)
+      for (int n = 0; n < 6; ++n) send_packet(bench, i, 0x54, random_length(bench, 48), 0.1);
+  };
+
+  traffic();
+  bench.run(400);
+  bench.assert_wrapper_reset();
+  bench.run(9);
+  bench.release_wrapper_reset();
+  bench.run(kSelectSyncCycles + 6);
+  bench.read(kRegId);
+  bench.drain();
+
+  traffic();
+  bench.run(300);
+  bench.wrapper_load(WrapperInstruction::Safe);
+  bench.run(2000);
+  bench.assert_wrapper_reset();
+  bench.run(5);
+  bench.release_wrapper_reset();
+  bench.wrapper().wait_cycles(1);
+  bench.wrapper_wait();
+  bench.read(kRegId);
+  bench.drain();
+  bench.check_registers();
+
+  traffic();
+  bench.run(300);
+  bench.wrapper_load(WrapperInstruction::Safe);
+  bench.run(40);
+  bench.assert_reset();
+  bench.run(7);
+  bench.release_reset();
+  bench.run(400);
+  bench.require(bench.wrapper_instruction() == WrapperInstruction::Safe, "W_SAFE lost in a core reset");
+  bench.apb_begin_write(kRegDefaultRoute, all_outputs_route());
+  bench.run(100);
+  bench.require(bench.apb_open(), "an APB write completed under W_SAFE after a core reset");
+  bench.wrapper_load(WrapperInstruction::Bypass);
+  bench.apb_end_write();
+  bench.write(kRegOutEnable, (1u << kOutputs) - 1);
+  bench.write(kRegInEnable, (1u << kInputs) - 1);
+  traffic();
+  bench.finish();
+  for (int o = 0; o < kOutputs; ++o)
+    bench.require(bench.model().counter(reg_flushes(o)) == 0, "stimulus: the model saw a flush");
+}
+
 namespace {
 
 std::vector<int> random_bits(Bench& bench, int n) {
