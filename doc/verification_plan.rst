@@ -294,8 +294,8 @@ Each test runs on the default build as ``NAME_rtr`` and on the small build as ``
      - Single errors corrected, written back and counted once, double errors sent poisoned, a single error in a multicast word with the second output 0 to 4 cycles behind (review case P7), a double error counted once through a hold of 10,000 cycles (review case P8), and upsets every 10,000 cycles under traffic
    * - ``tmr_upsets``, ``tmr_held_output``
      - One copy of every TMR register of the core flipped under traffic, and every copy in turn while an output holds a word through a stall (review case P9), each counted once in TMR_FIXES with nothing else changed
-   * - ``reset_midtraffic``, ``reset_packet_positions``, ``wsafe_traffic``, ``wrapper_instructions``
-     - Resets under traffic and at five word positions of an output packet with the next packet whole, W_SAFE under traffic held past the hold-off limit with no flush, and every wrapper instruction through the serial port
+   * - ``reset_midtraffic``, ``reset_packet_positions``, ``wsafe_traffic``, ``wrapper_instructions``, ``wrapper_resets``
+     - Resets under traffic and at five word positions of an output packet with the next packet whole, W_SAFE under traffic held past the hold-off limit with no flush, every wrapper instruction through the serial port, and ``wrstn`` and ``rst_n`` each alone under traffic, in WS_BYPASS and in W_SAFE
    * - ``throughput``, ``fairness``
      - The measured targets below
 
