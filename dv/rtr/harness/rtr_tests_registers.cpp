@@ -94,6 +94,13 @@ RTR_TEST(refusals, 200000) {
   for (uint32_t v : {257u, 300u, 511u, 0u, 1u}) bench.write_expect(reg_max_words(0), v, true);
   bench.write_expect(reg_max_words(0), 2, false);
   bench.write_expect(reg_max_words(0), 256, false);
+  // the field as it would be stored decides: bits above it are ignored
+  bench.write_expect(reg_max_words(0), 0x201, true);
+  bench.write_expect(reg_max_words(0), 0xFFFFFE80u, false);
+  bench.write_expect(reg_quantum(0, 0), 0x1000, true);
+  bench.write_expect(reg_quantum(0, 0), 0x7000 | 200u, false);
+  bench.write_expect(reg_quantum(0, 0), 256, false);
+  bench.write_expect(reg_max_words(0), 0x300, false);
   bench.write_expect(reg_max_words(1), 200, false);
 
   // the sequence of review case P6: quantum and MAX_WORDS at 64, then MAX_WORDS raised

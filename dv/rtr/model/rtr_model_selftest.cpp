@@ -128,6 +128,8 @@ void test_registers() {
     check(d.refusal(reg_max_words(0), 1) == Refusal::Refused, b + "MAX_WORDS 1 refused");
     check(d.refusal(reg_max_words(0), 2) == Refusal::Accepted, b + "MAX_WORDS 2 accepted");
     check(d.refusal(reg_max_words(0), 256) == Refusal::Accepted, b + "MAX_WORDS 256 accepted");
+    check(d.refusal(reg_max_words(0), 0x300) == Refusal::Accepted, b + "MAX_WORDS field of 0x300 is 256");
+    check(d.refusal(reg_quantum(0, 0), 0x1000) == Refusal::Refused, b + "QUANTUM field of 0x1000 is 0");
     d.write(reg_max_words(0), 64);
     d.write(reg_quantum(0, 0), 64);
     check_eq<uint32_t>(d.model.read(reg_quantum(0, 0)).value, 64, b + "QUANTUM00 at MAX_WORDS");
@@ -426,6 +428,30 @@ void test_admission() {
   }
 }
 
+// Boundary cells: the first cell of each port in the specification's table
+
+void test_cells() {
+  struct First {
+    const char* port;
+    int full, small;
+  };
+  const First firsts[] = {{"rin_tdata", 0, 0},        {"rin_tuser", 128, 64},    {"rin_tlast", 132, 66},
+                          {"rin_tvalid", 136, 68},    {"rout_tready", 140, 70},  {"apb_paddr", 142, 71},
+                          {"apb_psel", 154, 83},      {"apb_penable", 155, 84},  {"apb_pwrite", 156, 85},
+                          {"apb_pwdata", 157, 86},    {"apb_pstrb", 189, 118},   {"apb_pprot", 193, 122},
+                          {"rin_tready", 196, 125},   {"rout_tdata", 200, 127},  {"rout_tuser", 264, 159},
+                          {"rout_tlast", 268, 161},   {"rout_tvalid", 270, 162}, {"apb_prdata", 272, 163},
+                          {"apb_pready", 304, 195},   {"apb_pslverr", 305, 196}, {"irq_error", 306, 197},
+                          {"irq_event", 307, 198}};
+  const mlg::WrapperModel full(wbr_cells(4, 2)), small(wbr_cells(2, 1));
+  check_eq<int>(full.wbr_length(), 308, "default build WBR length");
+  check_eq<int>(small.wbr_length(), 199, "small build WBR length");
+  for (const First& f : firsts) {
+    check_eq<int>(full.cell_index(f.port, 0), f.full, std::string("default build first cell of ") + f.port);
+    check_eq<int>(small.cell_index(f.port, 0), f.small, std::string("small build first cell of ") + f.port);
+  }
+}
+
 }  // namespace
 
 int main() {
@@ -436,6 +462,7 @@ int main() {
   test_outputs();
   test_upsets();
   test_admission();
+  test_cells();
   std::printf("%d checks, %d failed\n", checks, failures);
   if (failures) {
     std::printf("FAIL rtr_model_selftest\n");
