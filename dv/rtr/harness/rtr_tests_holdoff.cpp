@@ -235,6 +235,19 @@ RTR_TEST(holdoff_exact, 600000) {
     bench.finish();
     bench.require(bench.model().counter(reg_flushes(0)) == 0, "stimulus: the model flushed on short stalls");
   }
+
+  // a limit written below the count as it stands flushes at the next
+  // stalled edge
+  start(bench, 0x55 & ((1u << (2 * kInputs)) - 1));
+  bench.write(reg_holdoff(0), 1000);
+  bench.set_sink(0, [](uint64_t) { return false; });
+  send_packet(bench, 0, 0x66, 20);
+  bench.wait_until([&] { return bench.model().holdoff_count(0) >= 100; }, 2000, "a stall of 100 edges");
+  bench.write(reg_holdoff(0), 50);
+  bench.run(5);
+  bench.require(bench.model().flushing(0), "stimulus: the model did not flush at the lowered limit");
+  bench.set_sink(0, nullptr);
+  bench.finish();
 }
 
 }  // namespace rtrdv
