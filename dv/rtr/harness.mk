@@ -10,7 +10,7 @@ RTR_TESTS := reset_values apb_first_cycle refusals counters_irq traffic malforme
   wrapper_instructions wrapper_resets throughput fairness
 # Two outputs: multicast at different rates and behind each other, and a
 # dead output beside a live one
-RTR_TESTS_TWO_OUTPUTS := multicast_rates multicast_upset holdoff_flush
+RTR_TESTS_TWO_OUTPUTS := multicast_rates multicast_upset holdoff_flush writeback_queue
 
 RTR_MODEL_SOURCES := dv/rtr/model/rtr_model.cpp dv/rtr/model/rtr_packets.cpp dv/model/wrapper_model.cpp
 RTR_MODEL_HEADERS := $(wildcard dv/rtr/model/*.h) dv/model/wrapper_model.h

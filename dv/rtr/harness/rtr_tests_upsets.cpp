@@ -151,6 +151,33 @@ RTR_TEST(multicast_upset, 1000000) {
   bench.finish();
 }
 
+// Single errors in two to four neighbouring words of a multicast packet,
+// read back to back by output 0 and again by output 1 well behind it, more
+// than the two write-backs a ring holds pending: each is counted once
+RTR_TEST(writeback_queue, 600000) {
+  start(bench);
+  RingAccess ring(kRingWords);
+  for (int errors : {2, 3, 4}) {
+    bench.set_sinks(stuck_low());
+    send_packet(bench, 2, 0x46, 120);
+    bench.wait_until([&] { return bench.output_busy(0) && bench.output_busy(1); }, 2000, "both outputs to begin");
+    bench.run(50);
+    Packet* p = bench.model().queue(2).back().get();
+    const uint32_t before = bench.model().counter(kRegCorrected);
+    for (int k = 0; k < errors; ++k) inject(bench, ring, p, 40 + k, random_bits(bench, 1), true);
+    const uint64_t now = bench.cycle();
+    bench.set_sink(0, nullptr);
+    bench.set_sink(1, [now](uint64_t edge) { return edge >= now + 60; });
+    bench.drain();
+    const uint32_t corrected = bench.peek(kRegCorrected);
+    if (corrected != before + static_cast<uint32_t>(errors))
+      bench.fail(std::to_string(errors) + " neighbouring single errors counted " + std::to_string(corrected - before) +
+                 " times");
+  }
+  bench.set_sinks(nullptr);
+  bench.finish();
+}
+
 // Review case P8: a double error waits through a hold of 10,000 cycles
 // while the walk passes it again and again, and counts once
 RTR_TEST(poison_holdoff, 400000) {
@@ -216,6 +243,8 @@ RTR_TEST(tmr_upsets, 3000000) {
     for (int k = 0; k < 10 && next < regs.size(); ++k) {
       bench.run(15 + bench.rng()() % 30);
       flip_one(bench, tmr, regs[next++]);
+      // two registers voted at the same edge count twice
+      if (k == 5 && next < regs.size()) flip_one(bench, tmr, regs[next++]);
     }
   }
   bench.set_sinks(nullptr);
