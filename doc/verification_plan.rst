@@ -269,7 +269,7 @@ The router has its own transaction-level model in ``dv/rtr/model/``, written fro
 
 Timing enters the model only where the specification gives a rule in cycles: routes are taken from the table as it stands after the edge of word 0, enable edges, the hold-off count and reset. Around a close or an opening of an output the model allows a packet to be sent or released, and it then checks that every packet is sent or counted in FLUSHED exactly once. Upsets are put into the ring SRAM models and the TMR copies through VPI. A ring word is found by its content (data and check bits), so the tests do not depend on how the rings are allocated.
 
-Each test runs on the default build as ``NAME_rtr`` and on the small build as ``NAME_rtr_small``, except the three that need two outputs (``multicast_rates``, ``multicast_upset`` and ``holdoff_flush``). ``make rtr-model-selftest`` runs the model's self-test, which is also the top-level test ``rtr_model_selftest``.
+Each test runs on the default build as ``NAME_rtr`` and on the small build as ``NAME_rtr_small``, except the four that need two outputs (``multicast_rates``, ``multicast_upset``, ``writeback_queue`` and ``holdoff_flush``). ``make rtr-model-selftest`` runs the model's self-test, which is also the top-level test ``rtr_model_selftest``.
 
 .. list-table::
    :header-rows: 1
@@ -290,10 +290,10 @@ Each test runs on the default build as ``NAME_rtr`` and on the small build as ``
      - An output stuck for 20,000 cycles under traffic with no input stall and the other output's rate within 5% (review case P1), a hold-off limit raised in a stall, full queues given back within the flush bound, and stalls of HOLDOFF - 1, HOLDOFF and more edges
    * - ``disable_offsets``, ``reenable``, ``ordering_cases``
      - An output disabled at every offset from -4 to +4 cycles around a packet's last word (review case P1), outputs and inputs disabled and enabled under traffic, and the counterexamples of the router ordering models
-   * - ``ring_upsets``, ``multicast_upset``, ``poison_holdoff``, ``upset_rate``
-     - Single errors corrected, written back and counted once, double errors sent poisoned, a single error in a multicast word with the second output 0 to 4 cycles behind (review case P7), a double error counted once through a hold of 10,000 cycles (review case P8), and upsets every 10,000 cycles under traffic
+   * - ``ring_upsets``, ``multicast_upset``, ``writeback_queue``, ``poison_holdoff``, ``upset_rate``
+     - Single errors corrected, written back and counted once, double errors sent poisoned, a single error in a multicast word with the second output 0 to 4 cycles behind (review case P7), up to four single errors in neighbouring words of one packet, a double error counted once through a hold of 10,000 cycles (review case P8), and upsets every 10,000 cycles under traffic
    * - ``tmr_upsets``, ``tmr_held_output``
-     - One copy of every TMR register of the core flipped under traffic, and every copy in turn while an output holds a word through a stall (review case P9), each counted once in TMR_FIXES with nothing else changed
+     - One copy of every TMR register of the core flipped under traffic, some two at a time, and every copy in turn while an output holds a word through a stall (review case P9), each counted once in TMR_FIXES with nothing else changed
    * - ``reset_midtraffic``, ``reset_packet_positions``, ``wsafe_traffic``, ``wrapper_instructions``, ``wrapper_resets``
      - Resets under traffic and at five word positions of an output packet with the next packet whole, W_SAFE under traffic held past the hold-off limit with no flush, every wrapper instruction through the serial port, and ``wrstn`` and ``rst_n`` each alone under traffic, in WS_BYPASS and in W_SAFE
    * - ``throughput``, ``fairness``
