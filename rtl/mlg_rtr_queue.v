@@ -1,10 +1,9 @@
-// Packet queue of one router input: its ring pointers, the room for the next
-// packet and 16 entries, each with one done bit per output. Entries are
-// written in arrival order and released in that order once every output has
-// passed and finished the head. Each output walks its own send pointer over
-// the entries, stopping at the ones it has to send and passing over the rest,
-// and marks every entry it passes while closed as done. Ring and queue
-// pointers carry a wrap bit, and all control state is TMR.
+// Packet queue of one router input: ring pointers, room for the next packet
+// and 16 entries with one done bit per output. Entries are written in arrival
+// order and released in that order once every output is done with the head.
+// Each output has its own send pointer, which stops at the entries it has to
+// send, passes over the rest and marks every entry it passes while the output
+// is closed as done. Pointers carry a wrap bit, and all control state is TMR.
 module mlg_rtr_queue #(
     parameter RTR_OUTPUTS = 2,
     parameter RTR_RING_ADDR_W = 9
@@ -12,9 +11,7 @@ module mlg_rtr_queue #(
     clk,
     rst_n,
     cfg_max_words,
-    ing_reserve,
-    ing_unreserve_drop,
-    ing_unreserve_end,
+    ing_reserved,
     ing_push,
     ing_push_length,
     ing_push_dest,
@@ -76,8 +73,7 @@ module mlg_rtr_queue #(
   // TMR registers
   localparam FIX_RING = 0;
   localparam FIX_INDICES = 1;
-  localparam FIX_RESERVED = 2;
-  localparam FIX_ENTRY0 = 3;
+  localparam FIX_ENTRY0 = 2;
   localparam FIXES = FIX_ENTRY0 + DEPTH;
 
   input wire clk;
@@ -85,9 +81,7 @@ module mlg_rtr_queue #(
   input wire [LEN_W-1:0] cfg_max_words;
 
   // Ingest
-  input wire ing_reserve;
-  input wire ing_unreserve_drop;
-  input wire ing_unreserve_end;
+  input wire [RESERVED_W-1:0] ing_reserved;
   input wire ing_push;
   input wire [LEN_W-1:0] ing_push_length;
   input wire [OUT-1:0] ing_push_dest;
@@ -191,24 +185,6 @@ module mlg_rtr_queue #(
       .tmr_fix    (que_fix[FIX_INDICES])
   );
 
-  // Reserved entries
-  wire [RESERVED_W-1:0] que_reserved_q;
-  wire [RESERVED_W-1:0] que_reserved_d = que_reserved_q +
-      {{(RESERVED_W - 1) {1'b0}}, ing_reserve} - {{(RESERVED_W - 1) {1'b0}}, ing_unreserve_drop} -
-      {{(RESERVED_W - 1) {1'b0}}, ing_unreserve_end};
-
-  mlg_tmr_reg #(
-      .WIDTH      (RESERVED_W),
-      .RESET_VALUE({RESERVED_W{1'b0}})
-  ) u_reserved (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .tmr_wr_en  (1'b1),
-      .tmr_wr_data(que_reserved_d),
-      .tmr_q      (que_reserved_q),
-      .tmr_fix    (que_fix[FIX_RESERVED])
-  );
-
   // Entry fields as flat vectors
   wire [DEPTH-1:0] que_valid;
   wire [DEPTH*AW-1:0] que_start;
@@ -235,7 +211,6 @@ module mlg_rtr_queue #(
   // until it takes it, and passes over any other valid entry. While closed
   // it passes over every valid entry and marks it done.
   wire [OUT-1:0] que_sweep;
-  wire [OUT-1:0] que_passed;
   wire [OUT-1:0] que_flushed_now;
 
   generate
@@ -252,7 +227,6 @@ module mlg_rtr_queue #(
       assign que_sweep[out] = que_present & out_closed[out];
       assign que_send_d[out*QPTR_W+:QPTR_W] = que_send_ptr +
           {{(QPTR_W - 1) {1'b0}}, que_advance[out]};
-      assign que_passed[out] = (que_send_ptr != que_head);
 
       // An entry written while the output was closed was counted then
       assign que_flushed_now[out] = que_sweep[out] & que_for_out & ~que_done_out;
@@ -270,7 +244,10 @@ module mlg_rtr_queue #(
   wire que_head_present = (que_head != que_tail) & que_valid[que_head_index_now];
   wire [LEN_W-1:0] que_head_words = que_length[que_head_index_now*LEN_W+:LEN_W];
 
-  assign que_release = que_head_present & (&que_done[que_head_index_now*OUT+:OUT]) & (&que_passed);
+  // A send pointer that sits on the head passes it at the same edge as the
+  // release, because an entry done for an output is one that the output has
+  // taken or passes over at once.
+  assign que_release = que_head_present & (&que_done[que_head_index_now*OUT+:OUT]);
   assign que_release_words = {{(PTR_W - LEN_W + 1) {1'b0}}, que_head_words[LEN_W-1:1]} +
       {{(PTR_W - 1) {1'b0}}, que_head_words[0]};
 
@@ -358,7 +335,7 @@ module mlg_rtr_queue #(
   end
 
   always @(*) begin
-    case (que_reserved_q)
+    case (ing_reserved)
       2'd0: que_limit = que_limit_r[0];
       2'd1: que_limit = que_limit_r[1];
       default: que_limit = que_limit_r[2];
@@ -367,7 +344,7 @@ module mlg_rtr_queue #(
 
   // A negative limit has its top bit set and fails the compare below
   wire [QPTR_W-1:0] que_valid_count = que_tail - que_head;
-  wire [COUNT_W:0] que_held = {1'b0, que_valid_count} + {{(COUNT_W - 1) {1'b0}}, que_reserved_q};
+  wire [COUNT_W:0] que_held = {1'b0, que_valid_count} + {{(COUNT_W - 1) {1'b0}}, ing_reserved};
   wire [LIMIT_W-1:0] que_committed = {1'b0, que_start_ptr - que_release_ptr};
   wire que_room_now = (que_held < DEPTH) & ~que_limit[LIMIT_W-1] & (que_committed <= que_limit);
 
@@ -430,6 +407,6 @@ module mlg_rtr_queue #(
   assign que_entry_length = que_length;
   assign que_release_index = que_head_index_now;
   assign que_tail_index = que_tail_index_now;
-  assign que_empty = (que_valid_count == {QPTR_W{1'b0}}) & (que_reserved_q == {RESERVED_W{1'b0}});
+  assign que_empty = (que_valid_count == {QPTR_W{1'b0}}) & (ing_reserved == {RESERVED_W{1'b0}});
 
 endmodule

@@ -1,15 +1,30 @@
 // Unit test of one router input (ingest and queue) with a ring of its own,
-// against an input model written from the specification
+// against an input model written from the specification. RTR_TB_SMALL
+// selects the small build's one output and 256-word ring.
 module tb;
 
+`ifdef RTR_TB_SMALL
+  localparam OUT = 1;
+  localparam AW = 8;
+  localparam string NAME = "tb_rtr_input_small";
+`else
   localparam OUT = 2;
   localparam AW = 9;
+  localparam string NAME = "tb_rtr_input";
+`endif
   localparam INPUT_INDEX = 2;
   localparam RING_DEPTH = 1 << AW;
   localparam DEPTH = 16;
   localparam MAX_PACKETS = 4000;
   localparam MAX_LEN = 256;
   localparam ROOM_WINDOW = 40;
+  localparam LARGEST_HELD = RING_DEPTH / 128;
+
+  // TMR register widths, for upsets
+  localparam ROUTE_TMR_W = 2 + OUT;
+  localparam RING_TMR_W = 3 * (AW + 1);
+  localparam INDICES_TMR_W = (2 + OUT) * 5;
+  localparam ENTRY_TMR_W = 1 + AW + 9 + OUT + 1 + OUT;
   localparam WATCHDOG_CYCLES = 3000000;
 
   // Drop kinds
@@ -56,9 +71,7 @@ module tb;
   // Between the units
   wire que_room;
   wire [AW-1:0] que_wr_addr;
-  wire ing_reserve;
-  wire ing_unreserve_drop;
-  wire ing_unreserve_end;
+  wire [1:0] ing_reserved;
   wire ing_push;
   wire [8:0] ing_push_length;
   wire [OUT-1:0] ing_push_dest;
@@ -93,79 +106,75 @@ module tb;
       .RTR_RING_ADDR_W(AW),
       .INPUT_INDEX    (INPUT_INDEX)
   ) u_ingest (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .rin_tdata         (rin_tdata),
-      .rin_tuser         (rin_tuser),
-      .rin_tlast         (rin_tlast),
-      .rin_tvalid        (rin_tvalid),
-      .rin_tready        (rin_tready),
-      .cfg_enable        (cfg_enable),
-      .cfg_max_words     (cfg_max_words),
-      .cfg_default_route (cfg_default_route),
-      .cfg_route_valid   (cfg_route_valid),
-      .cfg_route_apid    (cfg_route_apid),
-      .cfg_route_mask    (cfg_route_mask),
-      .cfg_route_inputs  (cfg_route_inputs),
-      .cfg_route_dest    (cfg_route_dest),
-      .que_room          (que_room),
-      .que_wr_addr       (que_wr_addr),
-      .ing_reserve       (ing_reserve),
-      .ing_unreserve_drop(ing_unreserve_drop),
-      .ing_unreserve_end (ing_unreserve_end),
-      .ing_push          (ing_push),
-      .ing_push_length   (ing_push_length),
-      .ing_push_dest     (ing_push_dest),
-      .ing_rewind        (ing_rewind),
-      .ing_wr_en         (ing_wr_en),
-      .ing_wr_addr       (ing_wr_addr),
-      .ing_wr_data       (ing_wr_data),
-      .ing_count_packet  (ing_count_packet),
-      .ing_count_words   (ing_count_words),
-      .ing_drop          (ing_drop),
-      .ing_tmr_fixes     (ing_tmr_fixes)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .rin_tdata        (rin_tdata),
+      .rin_tuser        (rin_tuser),
+      .rin_tlast        (rin_tlast),
+      .rin_tvalid       (rin_tvalid),
+      .rin_tready       (rin_tready),
+      .cfg_enable       (cfg_enable),
+      .cfg_max_words    (cfg_max_words),
+      .cfg_default_route(cfg_default_route),
+      .cfg_route_valid  (cfg_route_valid),
+      .cfg_route_apid   (cfg_route_apid),
+      .cfg_route_mask   (cfg_route_mask),
+      .cfg_route_inputs (cfg_route_inputs),
+      .cfg_route_dest   (cfg_route_dest),
+      .que_room         (que_room),
+      .que_wr_addr      (que_wr_addr),
+      .ing_reserved     (ing_reserved),
+      .ing_push         (ing_push),
+      .ing_push_length  (ing_push_length),
+      .ing_push_dest    (ing_push_dest),
+      .ing_rewind       (ing_rewind),
+      .ing_wr_en        (ing_wr_en),
+      .ing_wr_addr      (ing_wr_addr),
+      .ing_wr_data      (ing_wr_data),
+      .ing_count_packet (ing_count_packet),
+      .ing_count_words  (ing_count_words),
+      .ing_drop         (ing_drop),
+      .ing_tmr_fixes    (ing_tmr_fixes)
   );
 
   mlg_rtr_queue #(
       .RTR_OUTPUTS    (OUT),
       .RTR_RING_ADDR_W(AW)
   ) u_queue (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .cfg_max_words     (cfg_max_words),
-      .ing_reserve       (ing_reserve),
-      .ing_unreserve_drop(ing_unreserve_drop),
-      .ing_unreserve_end (ing_unreserve_end),
-      .ing_push          (ing_push),
-      .ing_push_length   (ing_push_length),
-      .ing_push_dest     (ing_push_dest),
-      .ing_rewind        (ing_rewind),
-      .ing_wr_en         (ing_wr_en),
-      .que_room          (que_room),
-      .que_wr_addr       (que_wr_addr),
-      .sch_take          (sch_take),
-      .out_done          (out_done),
-      .out_done_index    (out_done_index),
-      .out_closed        (out_closed),
-      .out_poison_set    (out_poison_set),
-      .out_poison_index  (out_poison_index),
-      .wlk_poison_set    (wlk_poison_set),
-      .wlk_poison_index  (wlk_poison_index),
-      .que_head_valid    (que_head_valid),
-      .que_head_index    (que_head_index),
-      .que_head_start    (que_head_start),
-      .que_head_length   (que_head_length),
-      .que_head_poisoned (que_head_poisoned),
-      .que_flushed       (que_flushed),
-      .que_flushed_write (que_flushed_write),
-      .que_uncorrectable (que_uncorrectable),
-      .que_entry_valid   (que_entry_valid),
-      .que_entry_start   (que_entry_start),
-      .que_entry_length  (que_entry_length),
-      .que_release_index (que_release_index),
-      .que_tail_index    (que_tail_index),
-      .que_empty         (que_empty),
-      .que_tmr_fixes     (que_tmr_fixes)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg_max_words    (cfg_max_words),
+      .ing_reserved     (ing_reserved),
+      .ing_push         (ing_push),
+      .ing_push_length  (ing_push_length),
+      .ing_push_dest    (ing_push_dest),
+      .ing_rewind       (ing_rewind),
+      .ing_wr_en        (ing_wr_en),
+      .que_room         (que_room),
+      .que_wr_addr      (que_wr_addr),
+      .sch_take         (sch_take),
+      .out_done         (out_done),
+      .out_done_index   (out_done_index),
+      .out_closed       (out_closed),
+      .out_poison_set   (out_poison_set),
+      .out_poison_index (out_poison_index),
+      .wlk_poison_set   (wlk_poison_set),
+      .wlk_poison_index (wlk_poison_index),
+      .que_head_valid   (que_head_valid),
+      .que_head_index   (que_head_index),
+      .que_head_start   (que_head_start),
+      .que_head_length  (que_head_length),
+      .que_head_poisoned(que_head_poisoned),
+      .que_flushed      (que_flushed),
+      .que_flushed_write(que_flushed_write),
+      .que_uncorrectable(que_uncorrectable),
+      .que_entry_valid  (que_entry_valid),
+      .que_entry_start  (que_entry_start),
+      .que_entry_length (que_entry_length),
+      .que_release_index(que_release_index),
+      .que_tail_index   (que_tail_index),
+      .que_empty        (que_empty),
+      .que_tmr_fixes    (que_tmr_fixes)
   );
 
   // Ring, written on port A only
@@ -180,7 +189,7 @@ module tb;
 
   task automatic fail(input string reason);
     errors++;
-    if (errors <= 30) $display("tb_rtr_input: cycle %0d: %s", cycle, reason);
+    if (errors <= 30) $display("%s: cycle %0d: %s", NAME, cycle, reason);
   endtask
 
   // SECDED columns: weight-3 values in increasing order, then weight 5
@@ -486,23 +495,19 @@ module tb;
   int flip_percent = 0;
 
   task automatic flip_copy();
-    int choice = $urandom_range(0, 6);
-    int entry = $urandom_range(0, 3);
+    int position = $urandom_range(0, 1023);
+    int choice = $urandom_range(0, 9);
     case (choice)
       0: u_ingest.u_hold.u_copy1.copy_q_r ^= 1'b1;
-      1: u_ingest.u_frame.u_copy0.copy_q_r ^= 20'(1 << $urandom_range(0, 19));
-      2: u_ingest.u_route.u_copy2.copy_q_r ^= 4'(1 << $urandom_range(0, 3));
-      3: u_queue.u_ring.u_copy1.copy_q_r ^= 30'(1 << $urandom_range(0, 29));
-      4: u_queue.u_indices.u_copy2.copy_q_r ^= 20'(1 << $urandom_range(0, 19));
-      5: u_queue.u_reserved.u_copy0.copy_q_r ^= 2'(1 << $urandom_range(0, 1));
-      default: begin
-        case (entry)
-          0: u_queue.g_write[0].u_entry.u_copy0.copy_q_r ^= 24'(1 << $urandom_range(0, 23));
-          1: u_queue.g_write[5].u_entry.u_copy1.copy_q_r ^= 24'(1 << $urandom_range(0, 23));
-          2: u_queue.g_write[10].u_entry.u_copy2.copy_q_r ^= 24'(1 << $urandom_range(0, 23));
-          default: u_queue.g_write[15].u_entry.u_copy1.copy_q_r ^= 24'(1 << $urandom_range(0, 23));
-        endcase
-      end
+      1: u_ingest.u_frame.u_copy0.copy_q_r[position%20] ^= 1'b1;
+      2: u_ingest.u_route.u_copy2.copy_q_r[position%ROUTE_TMR_W] ^= 1'b1;
+      3: u_ingest.u_stage1.u_copy2.copy_q_r[position%5] ^= 1'b1;
+      4: u_ingest.u_stage2.u_copy1.copy_q_r[position%15] ^= 1'b1;
+      5: u_queue.u_ring.u_copy1.copy_q_r[position%RING_TMR_W] ^= 1'b1;
+      6: u_queue.u_indices.u_copy2.copy_q_r[position%INDICES_TMR_W] ^= 1'b1;
+      7: u_queue.g_write[0].u_entry.u_copy0.copy_q_r[position%ENTRY_TMR_W] ^= 1'b1;
+      8: u_queue.g_write[7].u_entry.u_copy1.copy_q_r[position%ENTRY_TMR_W] ^= 1'b1;
+      default: u_queue.g_write[15].u_entry.u_copy2.copy_q_r[position%ENTRY_TMR_W] ^= 1'b1;
     endcase
     flips++;
   endtask
@@ -577,7 +582,7 @@ module tb;
         int held_entries;
         model_room(loose_room, strict_room, held_entries);
         if (rin_tready && !loose_room) fail("ready without room");
-        if (strict_room) room_run++;
+        if (strict_room && !accepted_now) room_run++;
         else room_run = 0;
         if (room_run > ROOM_WINDOW && !rin_tready) fail("no ready with room");
         if (held_entries == 0 && push_count == good_count && !accepted_now) empty_run++;
@@ -737,7 +742,7 @@ module tb;
     for (int o = 0; o < OUT; o++) take_percent[o] = 100;
     out_closed = '0;
     wait_sent();
-    while ((!que_empty || o_busy[0] || o_busy[1] || que_entry_valid != '0) && guard < 20000) begin
+    while ((!que_empty || o_busy.or() || que_entry_valid != '0) && guard < 20000) begin
       step();
       guard++;
     end
@@ -780,8 +785,8 @@ module tb;
     if (seen_fixes != flips)
       fail($sformatf("%s: %0d TMR fixes, expected %0d", phase, seen_fixes, flips));
     if (cfg_enable && !rin_tready) fail($sformatf("%s: no ready when empty", phase));
-    $display("tb_rtr_input: %s: %0d good packets, %0d taken, %0d flushed, drops %p", phase,
-             good_count, o_taken[0] + o_taken[1], o_flushed[0] + o_flushed[1], exp_drop);
+    $display("%s: %s: %0d good packets, %0d taken, %0d flushed, drops %p", NAME, phase, good_count,
+             o_taken.sum(), o_flushed.sum(), exp_drop);
     flip_percent = flip_setting;
   endtask
 
@@ -807,7 +812,7 @@ module tb;
   always @(posedge clk) begin
     watchdog++;
     if (watchdog > WATCHDOG_CYCLES) begin
-      $display("FAIL tb_rtr_input: watchdog");
+      $display("FAIL %s: watchdog", NAME);
       $fatal(1);
     end
   end
@@ -992,12 +997,12 @@ module tb;
     if (beats.size() != 0) fail("second short packet not taken after a release");
     drain("short packets");
 
-    // Full ring: four largest packets fit, the fifth waits
+    // Full ring: the ring holds RING_DEPTH / 128 largest packets, the next waits
     hold_outputs();
-    for (int count = 0; count < 5; count++) send_good('h100, 256);
+    for (int count = 0; count <= LARGEST_HELD; count++) send_good('h100, 256);
     run_cycles(2000);
-    if (valid_entries() != 4)
-      fail($sformatf("%0d large packets held, expected 4", valid_entries()));
+    if (valid_entries() != LARGEST_HELD)
+      fail($sformatf("%0d large packets held, expected %0d", valid_entries(), LARGEST_HELD));
     if (beats.size() != 256) fail($sformatf("%0d words left, expected 256", beats.size()));
     drain("full ring");
 
@@ -1025,9 +1030,9 @@ module tb;
       send_good('h300, 2);
       while (beats.size() > 2 + (offset < 0 ? -offset : 0)) step();
       run_cycles(offset > 0 ? offset : 0);
-      out_closed[1] = 1'b1;
+      out_closed[OUT-1] = 1'b1;
       run_cycles(30);
-      out_closed[1] = 1'b0;
+      out_closed[OUT-1] = 1'b0;
       drain("close offset");
     end
 
@@ -1044,8 +1049,7 @@ module tb;
     gap_percent = 20;
     done_delay_max = 20;
     for (int round = 0; round < 40; round++) begin
-      take_percent[0] = $urandom_range(5, 100);
-      take_percent[1] = $urandom_range(5, 100);
+      for (int o = 0; o < OUT; o++) take_percent[o] = $urandom_range(5, 100);
       repeat (40) begin
         automatic int kind = $urandom_range(1, 100);
         automatic int apid = (($urandom_range(0, 2) + 1) << 8) + $urandom_range(0, 15);
@@ -1088,14 +1092,14 @@ module tb;
     for (int kind = 0; kind < KINDS; kind++) begin
       if (exp_drop[kind] == 0) fail($sformatf("no drop of kind %0d", kind));
     end
-    if (flips < 100 || exp_uncorrectable < 20 || o_flushed[0] + o_flushed[1] < 20)
+    if (flips < 100 || exp_uncorrectable < 20 || o_flushed.sum() < 20)
       fail($sformatf(
            "too few events: %0d flips, %0d poisoned, %0d flushed",
            flips,
            exp_uncorrectable,
-           o_flushed[0] + o_flushed[1]
+           o_flushed.sum()
            ));
-    $display("tb_rtr_input: %0d TMR flips, %0d packets poisoned", flips, exp_uncorrectable);
+    $display("%s: %0d TMR flips, %0d packets poisoned", NAME, flips, exp_uncorrectable);
 
     // Reset in the middle of a packet, then traffic from a clean start
     send_good('h300, 200);
@@ -1137,13 +1141,14 @@ module tb;
     send_good('h100 + ($urandom_range(0, 2) << 8), $urandom_range(2, 40));
     drain("after reset");
 
-    if (o_taken[0] < 300 || o_taken[1] < 300)
-      fail($sformatf("too few packets taken: %0d and %0d", o_taken[0], o_taken[1]));
+    for (int o = 0; o < OUT; o++) begin
+      if (o_taken[o] < 300) fail($sformatf("output %0d took only %0d packets", o, o_taken[o]));
+    end
     if (errors == 0) begin
-      $display("PASS tb_rtr_input");
+      $display("PASS %s", NAME);
       $finish;
     end else begin
-      $display("FAIL tb_rtr_input: %0d errors", errors);
+      $display("FAIL %s: %0d errors", NAME, errors);
       $fatal(1);
     end
   end
