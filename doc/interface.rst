@@ -2058,29 +2058,31 @@ Packets of one input leave each output in the order in which they ended at the i
 
 * The inputs take turns in increasing order of i, wrapping from N - 1 to 0. Only an input with a packet waiting for this output takes a turn.
 * At the start of its turn, input i's deficit for output o grows by QUANTUMio words. The input then sends its waiting packets in order while the next one's L is no more than the deficit, and each sent packet takes L from the deficit.
-* The turn ends when the input's next packet is longer than the deficit, or when it has no packet waiting, and then its deficit is set to zero.
+* The turn ends when the input's next packet is longer than the deficit, and the input keeps what is left of its deficit for its next turn. The turn also ends when the input has no packet waiting for this output, and then its deficit is set to zero.
+
+Over many turns a backlogged input therefore gets QUANTUMio words per turn at output o, whatever its packet lengths. A deficit never exceeds QUANTUMio + MAX_WORDSi - 1.
 
 QUANTUMio is at least MAX_WORDSi (see Router registers), so every turn sends at least one packet. The next packet is chosen while the current one is sent.
 
 A packet's first word is presented at most 10 cycles after the edge at which its last input word is accepted, when the output is open and sends nothing at that edge and no other input has a packet waiting for it.
 
-Service bound. Let input i have a packet waiting for output o, and let ``rout_tready`` stay high. From the cycle in which input i's turn ends with a packet still waiting, or in which a packet for o reaches input i's queue while another input's turn runs, the packet's first word is presented within B_io cycles, where W_j = QUANTUMjo + MAX_WORDSj - 1 is the most that input j can send in one turn and
+Service bound. Let input i have a packet waiting for output o, let ``rout_tready`` stay high, and let every packet of the other inputs be destined for o. From the cycle in which input i's turn ends with a packet still waiting, or in which a packet for o reaches input i's queue while another input's turn runs, the packet's first word is presented within B_io cycles, where W_j = QUANTUMjo + MAX_WORDSj - 1 is the most that input j can send in one turn, M is the largest MAX_WORDS of all inputs, and
 
-   B_io = sum over j not i of (W_j + floor(W_j / 3)) + 8 N.
+   B_io = 7 + 4 (M + M mod 2) + sum over j not i of (W_j + floor(W_j / 3)).
 
-The floor term counts the idle cycle of each odd-length packet, and 8 N covers the choice of each turn.
+The floor term counts the idle cycle of each odd-length packet, 7 cycles cover the choice and the ring read, and the 4 (M + M mod 2) term covers up to four packets that the output has already taken when the wait begins (three being read and one chosen). An entry for the other output that a queue passes over adds at most 3 cycles to the wait. For example, with four inputs, MAX_WORDS = QUANTUM = 256 everywhere, B_io = 7 + 1,024 + 3 x (511 + 170) = 3,074 cycles.
 
 Closing and flushing
 --------------------
 
 An output is closed while it is disabled (its bit of OUT_ENABLE clear) or flushing. Closed is a level. While output o is closed, every entry written gets its done bit o at once, and the entries already valid that o has not yet taken are marked done for o, one per cycle per input, oldest first. Every packet that has o among its destinations and is released by this, without being sent, counts in FLUSHEDo.
 
-Clearing OUT_ENABLE's bit o closes the output at the edge at which the write takes effect. A packet that output o has begun to send is still sent whole (or flushed at the hold-off limit), and a packet that it had chosen but not begun is released unsent and counted in FLUSHEDo. Setting the bit again opens the output at the next packet boundary, and it then sends only packets that were written after it opened or not yet marked.
+Clearing OUT_ENABLE's bit o closes the output at the edge at which the write takes effect. A packet that output o has begun to read from the ring is still sent whole (or flushed at the hold-off limit). These are the packet at the port and up to three after it, so which of the packets that wait near that edge are sent is free within that limit. A packet that the output had chosen but not begun to read is released unsent and counted in FLUSHEDo. Setting the bit again opens the output at the next packet boundary, and it then sends only packets that were written after it opened or not yet marked.
 
 The hold-off count of output o counts the edges at which ``rout_tvalid`` is high and ``rout_tready`` is low, as the core sees them, and restarts at zero at every edge at which a word is accepted or ``rout_tvalid`` is low. While W_SAFE forces the handshakes it stops and keeps its value, so test mode never flushes. When it reaches HOLDOFFo (not zero), output o flushes:
 
 * The word presented stays on the port unchanged until it is accepted, as AXI4-Stream requires.
-* The packet being sent and a packet chosen but not begun are released for o without more words being sent, and each counts in FLUSHEDo. Every other packet waiting for o is released by the closed level as above.
+* The packet being sent, the packets that the output has begun to read and a packet chosen but not begun are released for o without more words being sent, and each counts in FLUSHEDo. Every other packet waiting for o is released by the closed level as above. When the presented word is a packet's last word, that packet is not cut: it keeps its ``tlast``, counts in PACKETS_OUTo when the word is accepted, and not in FLUSHEDo.
 * FLUSHESo counts and the FLUSH cause of output o is set.
 * The output stays closed until the presented word is accepted, and then opens and resumes with the next packet that waits for it.
 
@@ -2098,6 +2100,35 @@ Every ring word is read through the SECDED decoder as its packet is sent. A sing
 * The first reader or walk that finds a double error in a packet sets the entry's poisoned flag, and UNCORRECTABLE advances only then, so a packet counts there once however often it is read. A packet whose flag is set before its last word is presented is sent poisoned.
 
 The control state is triple-modular redundant with a majority vote and refresh every cycle: each input's ring pointers, admission state and framing state, each queue entry's valid, start, length, destination, poisoned and done bits, the queue's indices and send pointers, the deficit counters and turns, each output's packet state (input, ring address, words left, flushing), the output buffer's pointers, and all configuration. Each output register (data, start, poison, last and valid) is TMR with the vote at the port, because it can hold one word for the whole hold-off. A flipped copy is outvoted and rewritten at the next edge, changes nothing that can be seen at the ports, and counts once in TMR_FIXES. Ring data is protected by SECDED only.
+
+Router ordering models
+----------------------
+
+The release rule of the router's queues is checked by two more Murphi models in ``dv/model/murphi/`` (``make model``). Both run one input and both outputs, because the queues of different inputs share nothing but the outputs' time.
+
+The message model (``rtr_queue_messages.m``) has a queue of three entries and a ring of four 72-bit words, with MAX_WORDS at two ring words, so the write pointer wraps every few packets. Its steps are the messages that the queue exchanges with the ingest, the outputs and the host: first word, good end, drop, a start flag inside a packet, send start, word accepted, disable, enable, hold-off flush and release. A message that the queue or an output does not expect in its present state is an error. The model checks that no ring word is written while an entry owns it and that no output reads a word of another packet, that each output starts the packets of the input in arrival order and at most once, that a receiver only sees a packet cut after a flush, and that valid and reserved entries fit the queue and the free word count matches the ring. It also checks that the input can always be admitted again once the host stops writing. It explores 3,307,200 states in about 215 s on one thread.
+
+The pipeline model (``rtr_queue_pipeline.m``) runs admission, the end stage, the entry write, the sweeps and release cycle by cycle. A packet's last beat in cycle t reaches the end stage in t + 1, where its unused words (or all of them, for a drop) are given back, and its entry is written in t + 3. A host write or a flush in cycle c closes the output from c + 1. The sweep takes the head and the tail of the queue in that first closed cycle and marks one entry per cycle from the head, and the close level is taken in the cycle of each entry write. The queue has two entries and the ring five words, and packets are two or three words long, which is the smallest case in which a first word can meet a queue that its predecessors will fill. Output 0 never closes. Output 1 can be disabled and enabled in any cycle, flushed, or have its ready stuck low for good. The model checks that valid and reserved entries never exceed the queue, that no entry is released while an output sends it, and that the input can always be admitted again once the host stops writing, also with output 1 stuck. It explores 80,800 states in about 8 s.
+
+Both models are cut down. An output's choice, ring reads, correction and buffer are folded into one state that may last any number of cycles, and a flush can come in any cycle of it, so neither the hold-off count nor a HOLDOFF of 0 is modelled. The next packet that an output chooses while the current one streams is left out, and so are upsets, the walk, deficit round robin, the route table and MAX_WORDS writes. In the message model a beat moves a whole ring word. The pipeline model has no start flag inside a packet and keeps no ring addresses, only the free word count.
+
+In the router as built, an output's own send pointer does the sweep, one entry per cycle, so an output that opens again simply stops marking and sends the entries it has not passed, and the third rule below holds by construction. Each rule can be switched off in the models, and each gives a counterexample that the router testbench replays:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule switched off
+     - Counterexample
+   * - An entry written while its output is closed is done at once
+     - Output 1 is disabled just before the entries of two packets for it are written. The sweep finds nothing, neither entry is ever released and the input stays out
+   * - The entry is reserved at the first word
+     - Three back-to-back two-word packets. The third is admitted before the first one's reservation is seen, and three packets need an entry in a queue of two
+   * - An output enabled again opens only when its sweep ends
+     - Output 1 is disabled and enabled in consecutive cycles. It chooses a packet that the sweep marks done in the same cycle, and the entry is released while it is sent
+   * - The sweep passes over the packet on the port
+     - Output 1 is disabled while it sends a packet. The entry is released before its last word is accepted, and its words can be overwritten
+   * - A release moves a send pointer off the freed entry
+     - A packet for output 1 only is released at the head while output 0's send pointer still points at it. The pointer is then behind the head, and the packets for output 0 behind it are never sent
 
 Router registers
 ----------------
