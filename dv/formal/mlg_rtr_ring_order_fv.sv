@@ -45,13 +45,13 @@ module mlg_rtr_ring_order_fv #(
     input logic        rin_tlast,
     input logic        rin_tvalid,
 
-    input logic         cfg_enable,
-    input logic [  8:0] cfg_max_words,
-    input logic [ 11:0] cfg_quantum,
-    input logic         rout_tready,
+    input logic        cfg_enable,
+    input logic [ 8:0] cfg_max_words,
+    input logic [11:0] cfg_quantum,
+    input logic        rout_tready,
 
     // Choice of the watched word
-    input logic        fv_pick
+    input logic fv_pick
 );
 
   localparam int AW = 8;
@@ -112,23 +112,23 @@ module mlg_rtr_ring_order_fv #(
       .ing_tmr_fixes    ()
   );
 
-  logic          que_head_valid;
-  logic [   3:0] que_head_index;
-  logic [AW-1:0] que_head_start;
-  logic [   8:0] que_head_length;
-  logic          que_head_poisoned;
-  logic [  15:0] que_entry_valid;
+  logic             que_head_valid;
+  logic [      3:0] que_head_index;
+  logic [   AW-1:0] que_head_start;
+  logic [      8:0] que_head_length;
+  logic             que_head_poisoned;
+  logic [     15:0] que_entry_valid;
   logic [16*AW-1:0] que_entry_start;
-  logic [16*9-1:0] que_entry_length;
-  logic [   3:0] que_release_index;
-  logic          sch_take;
-  logic          out_done;
-  logic [   3:0] out_done_index;
-  logic          out_closed;
-  logic          out_poison_set;
-  logic [   3:0] out_poison_index;
-  logic          wlk_poison_set;
-  logic [   3:0] wlk_poison_index;
+  logic [ 16*9-1:0] que_entry_length;
+  logic [      3:0] que_release_index;
+  logic             sch_take;
+  logic             out_done;
+  logic [      3:0] out_done_index;
+  logic             out_closed;
+  logic             out_poison_set;
+  logic [      3:0] out_poison_index;
+  logic             wlk_poison_set;
+  logic [      3:0] wlk_poison_index;
 
   mlg_rtr_queue #(
       .RTR_OUTPUTS    (1),
@@ -318,7 +318,7 @@ module mlg_rtr_ring_order_fv #(
 
   // Register contract: QUANTUM at least MAX_WORDS, both held constant, and
   // MAX_WORDS kept small for the depth
-  logic [8:0] max_words_q;
+  logic [ 8:0] max_words_q;
   logic [11:0] quantum_q;
   always_ff @(posedge clk) begin
     max_words_q <= cfg_max_words;

@@ -21,8 +21,8 @@ module mlg_rtr_service_fv #(
     input logic [ 1:0] push,
     input logic [17:0] push_length,
 
-    input logic [ 17:0] cfg_max_words,
-    input logic [ 23:0] cfg_quantum,
+    input logic [17:0] cfg_max_words,
+    input logic [23:0] cfg_quantum,
 
     input logic [143:0] ring_rd_data
 );
@@ -51,12 +51,12 @@ module mlg_rtr_service_fv #(
   logic out_closed;
 
   for (genvar i = 0; i < IN; i++) begin : g_input
-    logic [            1:0] ing_reserved;
-    logic                   ing_push;
-    logic [            8:0] ing_push_length;
-    logic [            0:0] ing_push_dest;
-    logic                   ing_rewind;
-    logic                   ing_wr_en;
+    logic [1:0] ing_reserved;
+    logic       ing_push;
+    logic [8:0] ing_push_length;
+    logic [0:0] ing_push_dest;
+    logic       ing_rewind;
+    logic       ing_wr_en;
 
     // Packet ends of the cut ingest: one at most per cycle, each with a
     // place in the queue and a length from 2 to MAX_WORDS
