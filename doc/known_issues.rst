@@ -38,6 +38,14 @@ Checks not run or not complete
      - ``mlg_cmp_ring_order`` is bounded to 18 cycles at a ring of 8 words with a tile limit of 2 words, which reaches no reuse of a ring address by a later tile, so the overwrite check is proved only for the first lap. Unbounded attempts with PDR were stopped undecided after four minutes at this size and five at a ring of 16 words. The packet unit takes the ring size and tile limit as parameters for this, with the specified 512 words and 99 words as defaults. The ring array is cut: reads of the watched address return its word with its check bits, and every other read returns free data, so ring upsets are not proved. The proof assumes one reset, admissions only in the cycle after a cycle with room, words and ends only of admitted tiles, and at most 2 words per tile. That every queued word is eventually sent is not proved, only that it leaves correctly when its packet is sent.
    * - Compressor packer and first word
      - ``mlg_cmp_packer_bits`` assumes one reset, pieces of 1 to 64 bits and at most 3168 code bits per tile, so the cut of a longer tile is proved only in simulation. ``mlg_cmp_first_word`` proves the packet unit's share of the first-word bound, 6 cycles from the packer's good end, with the ring array cut and one reset assumed. The whole 40-cycle bound from the tile's last beat on ``mlg_cmp_core`` is not proved.
+   * - Router ring order
+     - ``mlg_rtr_ring_order`` is bounded to 18 cycles with one input and one output at the small build's ring of 256 ring words, MAX_WORDS of 2 to 4 and an empty route table. A lap of the ring needs more than 512 cycles, so reuse of a ring word is proved only after a dropped packet, and the overwrite check after a lap is not proved. No unbounded attempt was made. The ring array is cut: reads of the watched address return its word and every other read returns the all-zero word, so no ring error is seen and the walk's write-backs are not exercised. Two outputs, multicast, closing and flushing are not in this proof. The simulation checker ``mlg_rtr_ring_props_chk`` covers ownership and write-backs only, and the order of the words is left to the testbench's model.
+   * - Router service bound
+     - ``mlg_rtr_service`` is bounded to 36 cycles for two inputs and one output, with MAX_WORDS of 2 to 3, quanta of MAX_WORDS to 4, the ingests cut to free packet ends and the output always open and ready. Waits that start late in the bound are checked only in part. The reach run shows a wait of 12 cycles against B = 24 at the largest settings, and a search for 14 cycles was stopped undecided, so how close the design comes to B is not known. Some slack is expected, because the specified bound counts QUANTUM + MAX_WORDS - 1 words per turn, while a turn whose deficit is set to zero at its end sends at most QUANTUM words. The simulation checker starts the wait at the first take of another input, a few cycles after the turn end that the specification counts from.
+   * - Router queue
+     - ``mlg_rtr_queue_bound`` proves the places bound with the real ingest, but the release and close-sweep bounds with the ingest cut to free packet ends that keep the places bound. Done marks of an output are assumed only for entries it has taken.
+   * - Router TMR in the proofs
+     - Every router proof except ``mlg_rtr_output_hold`` replaces the TMR registers by one copy each, which is their behaviour without upsets. ``mlg_rtr_output_hold`` keeps the real output register with its copies free of upsets.
    * - Coverage figures
      - Verilator counts statement blocks and branches, not every line, so continuous assignments are not measured and the coverage figure flatters the datapath. ``mlg_top`` and ``mlg_wrapper`` hold only continuous assignments and instances, so no point is counted in them.
    * - Netlist simulation scope
