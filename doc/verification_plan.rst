@@ -261,3 +261,51 @@ The compressor has a reference model of its own in ``dv/cmp/model/``, written fr
      - Single and double errors in ring words (corrected and counted once, or the packet poisoned and counted), and a hold-off of several frames with upsets every 10,000 cycles, every packet unpoisoned and every correction counted once (review case C6)
    * - ``store_parity_cmp``, ``tmr_upsets_cmp``
      - Parity errors in the block store (coded with no compression, poisoned, counted), and one copy of every TMR register of the coder, the queue, the packetizer and the host flipped under traffic, with no other packet changed (review cases C2, C3, C7)
+
+Payload system test
+-------------------
+
+``tb_system`` connects the three blocks as they sit in the payload. The detector's downlink (small build) drives router input 0, the compressor's packet output drives input 1, and the testbench drives inputs 2 and 3 with packets of its own. The router is the default build, and every wrapper is in WS_BYPASS. The detector runs 16x16 frames on channel 0 and the compressor takes flat, ramp, low-noise and full-range tiles on all four channels, so its packets run from 7 to 104 words.
+
+The testbench records every word that a router input accepts and passes it through a model of the router's input checks and route table, written from the router's part of the interface specification. Each output must carry, per input, exactly the packets routed to it in the order in which they ended at the input, with every word, start flag and ``tlast`` unchanged and the poison bit low. Nothing else may appear, and a stalled word must hold. Both outputs get random backpressure in phases, with stalls of up to 1,500 cycles that fill the queues, so admission holds the sources back. At the end the router's input, drop and output counters, STATUS and the error causes are read back and compared with the model, and the detector's and the compressor's own packet counts with what the router accepted.
+
+.. list-table:: Route table of the system test
+   :header-rows: 1
+
+   * - Entry
+     - APID, mask
+     - Inputs
+     - Outputs
+     - Traffic
+   * - 0
+     - 0x0A5, 0x7FF
+     - 0
+     - 0
+     - Detector channel 0
+   * - 1
+     - 0x340, 0x7FC
+     - 1
+     - 0 and 1
+     - Compressor channels 0 to 3
+   * - 2
+     - 0x2F0, 0x7F0
+     - 2, 3
+     - none
+     - Dropped as UNROUTED, ahead of entry 3
+   * - 3
+     - 0x200, 0x700
+     - 2, 3
+     - 1
+     - Testbench packets
+   * - 4
+     - 0x400, 0x7FF
+     - 2
+     - 0
+     - Dropped as UNPERMITTED on input 3
+   * - 5
+     - 0x440, 0x7C0, not valid
+     -
+     -
+     - Default route
+
+DEFAULT_ROUTE sends the other APIDs of input 2 to output 0 and those of input 3 to both outputs. MAX_WORDS3 is 40. Inputs 2 and 3 send every drop kind except DISABLED, packets of 2 to 256 words, bubbles inside packets and gaps between them. The model's drop counts are also compared with the drops the testbench planned, so a fault in the model cannot hide behind a matching fault in the router. On seed 1 a run takes about 14,000 cycles and routes 20 detector packets, 60 compressor packets and 66 of the testbench's own, with 72 dropped.
