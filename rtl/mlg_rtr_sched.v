@@ -149,6 +149,7 @@ module mlg_rtr_sched #(
   // adders.
   wire [RTR_INPUTS*DEFICIT_W-1:0] sch_deficit_q;
   wire [RTR_MAX_INPUTS-1:0] sch_fits_all;
+  reg [RTR_INPUTS-1:0] sch_fits_r;
   wire [RTR_INPUTS*DEFICIT_W-1:0] sch_spent;
   wire [RTR_INPUTS*DEFICIT_W-1:0] sch_fresh;
 
@@ -166,7 +167,7 @@ module mlg_rtr_sched #(
           1'b0, cfg_quantum[input_index*RTR_QUANTUM_W+:RTR_QUANTUM_W]
         };
 
-        assign sch_fits_all[input_index] = sch_length <= sch_deficit;
+        assign sch_fits_all[input_index] = sch_fits_r[input_index];
         assign sch_spent[input_index*DEFICIT_W+:DEFICIT_W] = sch_deficit - sch_length;
 
         // A head longer than a fresh quantum cannot pass the register checks.
@@ -178,6 +179,23 @@ module mlg_rtr_sched #(
       end
     end
   endgenerate
+
+  // Fit of each head, compared a cycle ahead on the queue's head as the head
+  // register takes it. A deficit changes only at a take, which is followed
+  // by a settle cycle, or when a turn ends, which leaves no turn to go on
+  // with, so the compare is never stale where it is used.
+  integer fit;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_fits_r <= {RTR_INPUTS{1'b0}};
+    end else begin
+      for (fit = 0; fit < RTR_INPUTS; fit = fit + 1) begin
+        sch_fits_r[fit] <= {{(DEFICIT_W - LENGTH_W) {1'b0}}, que_head_length[fit*LENGTH_W+:LENGTH_W]} <=
+            sch_deficit_q[fit*DEFICIT_W+:DEFICIT_W];
+      end
+    end
+  end
 
   // The turn goes on while the turn input's head fits its deficit, and waits
   // while that input has a packet pending but no head shown yet
