@@ -191,9 +191,37 @@ module mlg_rtr_ingest #(
       .tmr_fix(ing_fix[FIX_STAGE1])
   );
 
+  // Check bits of the word in either half of a ring word. The code is
+  // linear, so a pair's check bits are the XOR of its halves' bits. We take
+  // them as the word arrives, and an upset in a staged word is then a single
+  // error in the ring word, corrected when it is read.
+  localparam CHECK_W = RTR_CHECK_W;
+  wire [CHECK_W-1:0] ing_low_check_in;
+  wire [CHECK_W-1:0] ing_high_check_in;
+  reg  [CHECK_W-1:0] ing_low_check_s1;
+  reg  [CHECK_W-1:0] ing_high_check_s1;
+
+  mlg_secded_enc #(
+      .DATA_W (RTR_PAIR_W),
+      .CHECK_W(CHECK_W)
+  ) u_encode_low (
+      .enc_data ({{RTR_WORD_W{1'b0}}, rin_tdata}),
+      .enc_check(ing_low_check_in)
+  );
+
+  mlg_secded_enc #(
+      .DATA_W (RTR_PAIR_W),
+      .CHECK_W(CHECK_W)
+  ) u_encode_high (
+      .enc_data ({rin_tdata, {RTR_WORD_W{1'b0}}}),
+      .enc_check(ing_high_check_in)
+  );
+
   always @(posedge clk) begin
     if (ing_live) begin
-      ing_data_s1 <= rin_tdata;
+      ing_data_s1       <= rin_tdata;
+      ing_low_check_s1  <= ing_low_check_in;
+      ing_high_check_s1 <= ing_high_check_in;
     end
   end
 
@@ -323,23 +351,21 @@ module mlg_rtr_ingest #(
   wire ing_odd_word = ~ing_user_s1 & ing_word_q[0];
   wire ing_write_now = ing_store & (ing_odd_word | ing_good_end);
   reg [RTR_WORD_W-1:0] ing_pair_low_r;
+  reg [CHECK_W-1:0] ing_pair_low_check_r;
   wire [RTR_PAIR_W-1:0] ing_pair = ing_odd_word ? {ing_data_s1, ing_pair_low_r} :
       {{RTR_WORD_W{1'b0}}, ing_data_s1};
-  wire [RTR_CHECK_W-1:0] ing_pair_check;
+  wire [CHECK_W-1:0] ing_pair_check = ing_odd_word ? ing_pair_low_check_r ^ ing_high_check_s1 :
+      ing_low_check_s1;
 
+  // The pair and stage registers load on every word, not only on the ones
+  // that are stored, which keeps the word's checks off their enables. Only
+  // the TMR control bits decide what is written.
   always @(posedge clk) begin
-    if (ing_store && !ing_odd_word) begin
-      ing_pair_low_r <= ing_data_s1;
+    if (ing_valid_s1 && !ing_odd_word) begin
+      ing_pair_low_r       <= ing_data_s1;
+      ing_pair_low_check_r <= ing_low_check_s1;
     end
   end
-
-  mlg_secded_enc #(
-      .DATA_W (RTR_PAIR_W),
-      .CHECK_W(RTR_CHECK_W)
-  ) u_encode (
-      .enc_data (ing_pair),
-      .enc_check(ing_pair_check)
-  );
 
   // Route compare, with the table as it is in word 0's framing cycle
   wire ing_route_load_now = ing_valid_s1 & ing_user_s1;
@@ -441,11 +467,9 @@ module mlg_rtr_ingest #(
   );
 
   always @(posedge clk) begin
-    if (ing_write_now) begin
+    if (ing_valid_s1) begin
       ing_wr_data_s2 <= {ing_pair_check, ing_pair};
-    end
-    if (ing_good_end) begin
-      ing_length_s2 <= ing_expected;
+      ing_length_s2  <= ing_expected;
     end
   end
 
