@@ -145,6 +145,8 @@ module mlg_rtr_core #(
   // Outputs, by output, then by input ring
   wire [OUT*IN-1:0] out_rd_en;
   wire [OUT*AW-1:0] out_rd_addr;
+  wire [OUT*IN-1:0] out_rd_candidate;
+  wire [OUT*AW-1:0] out_rd_candidate_addr;
   wire [OUT*IN-1:0] out_fix_en;
   wire [OUT*AW-1:0] out_fix_addr;
   wire [OUT*RTR_RING_W-1:0] out_fix_data;
@@ -199,6 +201,7 @@ module mlg_rtr_core #(
       wire [OUT-1:0] que_done;
       wire [OUT-1:0] que_poison_set;
       wire [OUT-1:0] wlk_rd_en;
+      wire [OUT-1:0] wlk_rd_candidate;
       wire [OUT-1:0] wlk_fix_en;
 
       for (
@@ -208,6 +211,7 @@ module mlg_rtr_core #(
         assign que_done[output_index] = out_done[output_index*IN+input_index];
         assign que_poison_set[output_index] = out_poison_set[output_index*IN+input_index];
         assign wlk_rd_en[output_index] = out_rd_en[output_index*IN+input_index];
+        assign wlk_rd_candidate[output_index] = out_rd_candidate[output_index*IN+input_index];
         assign wlk_fix_en[output_index] = out_fix_en[output_index*IN+input_index];
       end
 
@@ -300,31 +304,33 @@ module mlg_rtr_core #(
           .RTR_OUTPUTS    (RTR_OUTPUTS),
           .RTR_RING_ADDR_W(RTR_RING_ADDR_W)
       ) u_walk (
-          .clk              (clk),
-          .rst_n            (rst_n),
-          .slot_phase       (slot_phase),
-          .ing_wr_en        (ing_wr_en),
-          .ing_wr_addr      (ing_wr_addr),
-          .ing_wr_data      (ing_wr_data),
-          .out_rd_en        (wlk_rd_en),
-          .out_rd_addr      (out_rd_addr),
-          .out_fix_en       (wlk_fix_en),
-          .out_fix_addr     (out_fix_addr),
-          .out_fix_data     (out_fix_data),
-          .out_fix_index    (out_fix_index),
-          .que_entry_valid  (que_entry_valid),
-          .que_entry_start  (que_entry_start),
-          .que_entry_length (que_entry_length),
-          .que_release_index(que_release_index),
-          .ram_wr_en        (ram_wr_en),
-          .ram_wr_addr      (ram_wr_addr),
-          .ram_wr_data      (ram_wr_data),
-          .ram_rd_en        (ram_rd_en),
-          .ram_rd_addr      (ram_rd_addr),
-          .ram_rd_data      (ram_rd_data),
-          .wlk_corrected    (wlk_corrected[input_index*PAIR_COUNT_W+:PAIR_COUNT_W]),
-          .wlk_poison_set   (wlk_poison_set),
-          .wlk_poison_index (wlk_poison_index)
+          .clk                  (clk),
+          .rst_n                (rst_n),
+          .slot_phase           (slot_phase),
+          .ing_wr_en            (ing_wr_en),
+          .ing_wr_addr          (ing_wr_addr),
+          .ing_wr_data          (ing_wr_data),
+          .out_rd_en            (wlk_rd_en),
+          .out_rd_addr          (out_rd_addr),
+          .out_rd_candidate     (wlk_rd_candidate),
+          .out_rd_candidate_addr(out_rd_candidate_addr),
+          .out_fix_en           (wlk_fix_en),
+          .out_fix_addr         (out_fix_addr),
+          .out_fix_data         (out_fix_data),
+          .out_fix_index        (out_fix_index),
+          .que_entry_valid      (que_entry_valid),
+          .que_entry_start      (que_entry_start),
+          .que_entry_length     (que_entry_length),
+          .que_release_index    (que_release_index),
+          .ram_wr_en            (ram_wr_en),
+          .ram_wr_addr          (ram_wr_addr),
+          .ram_wr_data          (ram_wr_data),
+          .ram_rd_en            (ram_rd_en),
+          .ram_rd_addr          (ram_rd_addr),
+          .ram_rd_data          (ram_rd_data),
+          .wlk_corrected        (wlk_corrected[input_index*PAIR_COUNT_W+:PAIR_COUNT_W]),
+          .wlk_poison_set       (wlk_poison_set),
+          .wlk_poison_index     (wlk_poison_index)
       );
 
       mlg_ram_2p #(
@@ -404,43 +410,45 @@ module mlg_rtr_core #(
           .RTR_RING_ADDR_W(RTR_RING_ADDR_W),
           .OUTPUT_INDEX   (output_index)
       ) u_output (
-          .clk               (clk),
-          .rst_n             (rst_n),
-          .slot_phase        (slot_phase),
-          .sch_next_valid    (sch_next_valid),
-          .sch_next_input    (sch_next_input),
-          .sch_next_index    (sch_next_index),
-          .sch_next_start    (sch_next_start),
-          .sch_next_length   (sch_next_length),
-          .sch_next_poisoned (sch_next_poisoned),
-          .out_next_take     (out_next_take),
-          .que_entry_poisoned(que_entry_poisoned),
-          .out_rd_en         (out_rd_en[output_index*IN+:IN]),
-          .out_rd_addr       (out_rd_addr[output_index*AW+:AW]),
-          .ring_rd_data      (ring_rd_data),
-          .out_fix_en        (out_fix_en[output_index*IN+:IN]),
-          .out_fix_addr      (out_fix_addr[output_index*AW+:AW]),
-          .out_fix_data      (out_fix_data[output_index*RTR_RING_W+:RTR_RING_W]),
-          .out_fix_index     (out_fix_index[output_index*QI_W+:QI_W]),
-          .out_poison_set    (out_poison_set[output_index*IN+:IN]),
-          .out_poison_index  (out_poison_index[output_index*QI_W+:QI_W]),
-          .out_done          (out_done[output_index*IN+:IN]),
-          .out_done_index    (out_done_index[output_index*QI_W+:QI_W]),
-          .out_closed        (out_closed[output_index]),
-          .wrp_force         (wrp_force),
-          .cfg_out_enable    (cfg_out_enable[output_index]),
-          .cfg_holdoff       (cfg_holdoff[output_index*RTR_HOLDOFF_W+:RTR_HOLDOFF_W]),
-          .rout_tdata        (rout_tdata[output_index*RTR_WORD_W+:RTR_WORD_W]),
-          .rout_tuser        (rout_tuser[output_index*RTR_OUT_USER_W+:RTR_OUT_USER_W]),
-          .rout_tlast        (rout_tlast[output_index]),
-          .rout_tvalid       (rout_tvalid[output_index]),
-          .rout_tready       (rout_tready[output_index]),
-          .out_count_packet  (out_count_packet[output_index]),
-          .out_count_word    (out_count_word[output_index]),
-          .out_count_poisoned(out_count_poisoned[output_index]),
-          .out_count_flush   (out_count_flush[output_index]),
-          .out_count_flushed (out_count_flushed[output_index*PAIR_COUNT_W+:PAIR_COUNT_W]),
-          .out_tmr_fixes     (out_tmr_fixes[output_index*FIX_W+:FIX_W])
+          .clk                  (clk),
+          .rst_n                (rst_n),
+          .slot_phase           (slot_phase),
+          .sch_next_valid       (sch_next_valid),
+          .sch_next_input       (sch_next_input),
+          .sch_next_index       (sch_next_index),
+          .sch_next_start       (sch_next_start),
+          .sch_next_length      (sch_next_length),
+          .sch_next_poisoned    (sch_next_poisoned),
+          .out_next_take        (out_next_take),
+          .que_entry_poisoned   (que_entry_poisoned),
+          .out_rd_en            (out_rd_en[output_index*IN+:IN]),
+          .out_rd_addr          (out_rd_addr[output_index*AW+:AW]),
+          .out_rd_candidate     (out_rd_candidate[output_index*IN+:IN]),
+          .out_rd_candidate_addr(out_rd_candidate_addr[output_index*AW+:AW]),
+          .ring_rd_data         (ring_rd_data),
+          .out_fix_en           (out_fix_en[output_index*IN+:IN]),
+          .out_fix_addr         (out_fix_addr[output_index*AW+:AW]),
+          .out_fix_data         (out_fix_data[output_index*RTR_RING_W+:RTR_RING_W]),
+          .out_fix_index        (out_fix_index[output_index*QI_W+:QI_W]),
+          .out_poison_set       (out_poison_set[output_index*IN+:IN]),
+          .out_poison_index     (out_poison_index[output_index*QI_W+:QI_W]),
+          .out_done             (out_done[output_index*IN+:IN]),
+          .out_done_index       (out_done_index[output_index*QI_W+:QI_W]),
+          .out_closed           (out_closed[output_index]),
+          .wrp_force            (wrp_force),
+          .cfg_out_enable       (cfg_out_enable[output_index]),
+          .cfg_holdoff          (cfg_holdoff[output_index*RTR_HOLDOFF_W+:RTR_HOLDOFF_W]),
+          .rout_tdata           (rout_tdata[output_index*RTR_WORD_W+:RTR_WORD_W]),
+          .rout_tuser           (rout_tuser[output_index*RTR_OUT_USER_W+:RTR_OUT_USER_W]),
+          .rout_tlast           (rout_tlast[output_index]),
+          .rout_tvalid          (rout_tvalid[output_index]),
+          .rout_tready          (rout_tready[output_index]),
+          .out_count_packet     (out_count_packet[output_index]),
+          .out_count_word       (out_count_word[output_index]),
+          .out_count_poisoned   (out_count_poisoned[output_index]),
+          .out_count_flush      (out_count_flush[output_index]),
+          .out_count_flushed    (out_count_flushed[output_index*PAIR_COUNT_W+:PAIR_COUNT_W]),
+          .out_tmr_fixes        (out_tmr_fixes[output_index*FIX_W+:FIX_W])
       );
     end
   endgenerate

@@ -25,6 +25,8 @@ module mlg_rtr_output #(
     que_entry_poisoned,
     out_rd_en,
     out_rd_addr,
+    out_rd_candidate,
+    out_rd_candidate_addr,
     ring_rd_data,
     out_fix_en,
     out_fix_addr,
@@ -86,7 +88,8 @@ module mlg_rtr_output #(
   localparam FIX_HOLDOFF = 6;
   localparam FIX_PORT = 7;
   localparam FIX_THIRD = 8;
-  localparam FIXES = 9;
+  localparam FIX_ROOM = 9;
+  localparam FIXES = 10;
 
   input wire clk;
   input wire rst_n;
@@ -101,6 +104,8 @@ module mlg_rtr_output #(
   input wire [RTR_INPUTS*RTR_QUEUE_DEPTH-1:0] que_entry_poisoned;
   output wire [RTR_INPUTS-1:0] out_rd_en;
   output wire [ADDR_W-1:0] out_rd_addr;
+  output wire [RTR_INPUTS-1:0] out_rd_candidate;
+  output wire [ADDR_W-1:0] out_rd_candidate_addr;
   input wire [RTR_INPUTS*RING_W-1:0] ring_rd_data;
   output wire [RTR_INPUTS-1:0] out_fix_en;
   output wire [ADDR_W-1:0] out_fix_addr;
@@ -186,9 +191,7 @@ module mlg_rtr_output #(
   wire [ADDR_W-1:0] out_read_addr = out_read_q[LENGTH_W+:ADDR_W];
   wire [LENGTH_W-1:0] out_read_left = out_read_q[LENGTH_W-1:0];
   wire out_reading = out_read_left != {LENGTH_W{1'b0}};
-  wire [BUFFER_PTR_W-1:0] out_in_flight = out_buffer_count +
-      {{(BUFFER_PTR_W - 1) {1'b0}}, out_s1_valid_r} + {{(BUFFER_PTR_W - 1) {1'b0}}, out_s2_valid_r};
-  wire out_room = out_in_flight < BUFFER_FULL;
+  wire out_room;
   wire out_phase = slot_phase == PHASE;
   wire out_issue_more = out_phase & ~out_flushing_q & out_reading & out_room;
   wire out_start = out_phase & ~out_closed & ~out_reading & sch_next_valid & ~out_third_valid &
@@ -223,15 +226,32 @@ module mlg_rtr_output #(
 
   assign out_rd_addr = out_issue_addr;
 
+  // The word that we may read in this slot, from flip-flops only. The walk
+  // holds its write-backs off this address rather than off the read itself,
+  // which depends on the port's ready.
+  wire [INPUT_W-1:0] out_candidate_input = out_reading ? out_read_input : sch_next_input;
+  wire out_candidate = out_phase & (out_reading | sch_next_valid);
+
+  generate
+    for (ring = 0; ring < RTR_INPUTS; ring = ring + 1) begin : g_candidate
+      assign out_rd_candidate[ring] = out_candidate & (out_candidate_input == ring);
+    end
+  endgenerate
+
+  assign out_rd_candidate_addr = out_reading ? out_read_addr : sch_next_start;
+
   // Read pipeline. The ring data is registered with nothing in front, so
   // every ring has its own stage register.
+  wire out_s1_valid_next = out_issue & ~out_flushing_q;
+  wire out_s2_valid_next = out_s1_valid_r & ~out_flushing_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_s1_valid_r <= 1'b0;
       out_s2_valid_r <= 1'b0;
     end else begin
-      out_s1_valid_r <= out_issue & ~out_flushing_q;
-      out_s2_valid_r <= out_s1_valid_r & ~out_flushing_q;
+      out_s1_valid_r <= out_s1_valid_next;
+      out_s2_valid_r <= out_s2_valid_next;
     end
   end
 
@@ -245,7 +265,9 @@ module mlg_rtr_output #(
     out_raw_s2     <= ring_rd_data;
   end
 
-  // Check of the word read, for the write-back and the poisoned flag
+  // Check of the word read, for the write-back and the poisoned flag. The
+  // syndrome is registered before the decode, which keeps the ring select,
+  // the check and the decode out of one cycle.
   wire [RTR_MAX_INPUTS*RING_W-1:0] out_raw_all;
 
   generate
@@ -258,12 +280,8 @@ module mlg_rtr_output #(
     end
   endgenerate
 
-  wire [RING_W-1:0] out_s2_word = out_raw_all[out_s2_input_r*RING_W+:RING_W];
+  wire [ RING_W-1:0] out_s2_word = out_raw_all[out_s2_input_r*RING_W+:RING_W];
   wire [CHECK_W-1:0] out_s2_recheck;
-  wire [CHECK_W-1:0] out_s2_syndrome = out_s2_recheck ^ out_s2_word[RING_W-1:PAIR_W];
-  wire [PAIR_W-1:0] out_s2_fixed;
-  wire out_s2_corrected;
-  wire out_s2_uncorrectable;
 
   mlg_secded_enc #(
       .DATA_W (PAIR_W),
@@ -273,58 +291,83 @@ module mlg_rtr_output #(
       .enc_check(out_s2_recheck)
   );
 
+  // Check stage
+  reg out_s3_valid_r;
+  reg [INPUT_W-1:0] out_s3_input_r;
+  reg [INDEX_W-1:0] out_s3_index_r;
+  reg [ADDR_W-1:0] out_s3_addr_r;
+  reg [RING_W-1:0] out_s3_word_r;
+  reg [CHECK_W-1:0] out_s3_recheck_r;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_s3_valid_r <= 1'b0;
+    end else begin
+      out_s3_valid_r <= out_s2_valid_r;
+    end
+  end
+
+  always @(posedge clk) begin
+    out_s3_input_r   <= out_s2_input_r;
+    out_s3_index_r   <= out_s2_index_r;
+    out_s3_addr_r    <= out_s2_addr_r;
+    out_s3_word_r    <= out_s2_word;
+    out_s3_recheck_r <= out_s2_recheck;
+  end
+
+  wire [CHECK_W-1:0] out_s3_syndrome = out_s3_recheck_r ^ out_s3_word_r[RING_W-1:PAIR_W];
+  wire [PAIR_W-1:0] out_s3_fixed;
+  wire out_s3_corrected;
+  wire out_s3_uncorrectable;
+
   mlg_secded_dec #(
       .DATA_W (PAIR_W),
       .CHECK_W(CHECK_W)
   ) u_read_correct (
-      .dec_data         (out_s2_word[PAIR_W-1:0]),
-      .dec_syndrome     (out_s2_syndrome),
-      .dec_fixed_data   (out_s2_fixed),
-      .dec_corrected    (out_s2_corrected),
-      .dec_uncorrectable(out_s2_uncorrectable)
+      .dec_data         (out_s3_word_r[PAIR_W-1:0]),
+      .dec_syndrome     (out_s3_syndrome),
+      .dec_fixed_data   (out_s3_fixed),
+      .dec_corrected    (out_s3_corrected),
+      .dec_uncorrectable(out_s3_uncorrectable)
   );
 
   // An error in a check bit leaves a syndrome of one bit, and then the data
   // is right and the recomputed bits are the fresh ones. After a data error
   // the stored check bits are right.
-  wire out_s2_check_error = (out_s2_syndrome & (out_s2_syndrome - 1'b1)) == {CHECK_W{1'b0}};
-  wire [CHECK_W-1:0] out_s2_fresh = out_s2_check_error ? out_s2_recheck :
-      out_s2_word[RING_W-1:PAIR_W];
+  wire out_s3_check_error = (out_s3_syndrome & (out_s3_syndrome - 1'b1)) == {CHECK_W{1'b0}};
+  wire [CHECK_W-1:0] out_s3_fresh = out_s3_check_error ? out_s3_recheck_r :
+      out_s3_word_r[RING_W-1:PAIR_W];
 
-  // Error reports
-  reg [RTR_INPUTS-1:0] out_fix_en_r;
-  reg [ADDR_W-1:0] out_fix_addr_r;
-  reg [RING_W-1:0] out_fix_data_r;
-  reg [INDEX_W-1:0] out_fix_index_r;
+  // Error reports. A single error goes to the walk of its ring, which
+  // registers it, and a double error is registered here for the queue.
   reg [RTR_INPUTS-1:0] out_poison_set_r;
   reg [INDEX_W-1:0] out_poison_index_r;
   integer report;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_fix_en_r     <= {RTR_INPUTS{1'b0}};
       out_poison_set_r <= {RTR_INPUTS{1'b0}};
     end else begin
       for (report = 0; report < RTR_INPUTS; report = report + 1) begin
-        out_fix_en_r[report] <= out_s2_valid_r & out_s2_corrected &
-            (out_s2_input_r == report[INPUT_W-1:0]);
-        out_poison_set_r[report] <= out_s2_valid_r & out_s2_uncorrectable &
-            (out_s2_input_r == report[INPUT_W-1:0]);
+        out_poison_set_r[report] <= out_s3_valid_r & out_s3_uncorrectable &
+            (out_s3_input_r == report[INPUT_W-1:0]);
       end
     end
   end
 
   always @(posedge clk) begin
-    out_fix_addr_r     <= out_s2_addr_r;
-    out_fix_data_r     <= {out_s2_fresh, out_s2_fixed};
-    out_fix_index_r    <= out_s2_index_r;
-    out_poison_index_r <= out_s2_index_r;
+    out_poison_index_r <= out_s3_index_r;
   end
 
-  assign out_fix_en = out_fix_en_r;
-  assign out_fix_addr = out_fix_addr_r;
-  assign out_fix_data = out_fix_data_r;
-  assign out_fix_index = out_fix_index_r;
+  generate
+    for (ring = 0; ring < RTR_INPUTS; ring = ring + 1) begin : g_report
+      assign out_fix_en[ring] = out_s3_valid_r & out_s3_corrected & (out_s3_input_r == ring);
+    end
+  endgenerate
+
+  assign out_fix_addr = out_s3_addr_r;
+  assign out_fix_data = {out_s3_fresh, out_s3_fixed};
+  assign out_fix_index = out_s3_index_r;
   assign out_poison_set = out_poison_set_r;
   assign out_poison_index = out_poison_index_r;
 
@@ -344,6 +387,28 @@ module mlg_rtr_output #(
   wire [BUFFER_PTR_W-1:0] out_buffer_rd_next = out_flushing_q ? out_buffer_wr :
       out_buffer_rd + {{(BUFFER_PTR_W - 1) {1'b0}}, out_pop};
 
+  // Room for one more read, registered from the next pointers and stage
+  // flags, so that the read decision starts from flip-flops. The pop, which
+  // follows the port's ready, joins at the last gate. A flush empties the
+  // buffer and stops the stages.
+  wire [BUFFER_PTR_W-1:0] out_in_flight_kept = out_buffer_wr_next - out_buffer_rd +
+      {{(BUFFER_PTR_W - 1) {1'b0}}, out_s1_valid_next} +
+      {{(BUFFER_PTR_W - 1) {1'b0}}, out_s2_valid_next};
+  wire out_room_next = out_flushing_q | (out_in_flight_kept < BUFFER_FULL) |
+      (out_pop & (out_in_flight_kept == BUFFER_FULL));
+
+  mlg_tmr_reg #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b1)
+  ) u_room (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .tmr_wr_en  (1'b1),
+      .tmr_wr_data(out_room_next),
+      .tmr_q      (out_room),
+      .tmr_fix    (out_fix[FIX_ROOM])
+  );
+
   mlg_tmr_reg #(
       .WIDTH      (2 * BUFFER_PTR_W),
       .RESET_VALUE({(2 * BUFFER_PTR_W) {1'b0}})
@@ -356,27 +421,43 @@ module mlg_rtr_output #(
       .tmr_fix    (out_fix[FIX_BUFFER])
   );
 
-  // Correction of the buffer head
-  wire [RING_W-1:0] out_head = out_buffer_r[out_buffer_rd[BUFFER_INDEX_W-1:0]];
-  wire [CHECK_W-1:0] out_head_recheck;
+  // Correction of the buffer head. Each entry has its own check, so that
+  // the head pointer selects a syndrome rather than feeding an encoder.
+  wire [BUFFER_DEPTH*CHECK_W-1:0] out_entry_syndrome;
+  genvar buffer_entry;
+
+  generate
+    for (
+        buffer_entry = 0; buffer_entry < BUFFER_DEPTH; buffer_entry = buffer_entry + 1
+    ) begin : g_entry_check
+      wire [CHECK_W-1:0] out_entry_recheck;
+
+      mlg_secded_enc #(
+          .DATA_W (PAIR_W),
+          .CHECK_W(CHECK_W)
+      ) u_entry_check (
+          .enc_data (out_buffer_r[buffer_entry][PAIR_W-1:0]),
+          .enc_check(out_entry_recheck)
+      );
+
+      assign out_entry_syndrome[buffer_entry*CHECK_W+:CHECK_W] = out_entry_recheck ^
+          out_buffer_r[buffer_entry][RING_W-1:PAIR_W];
+    end
+  endgenerate
+
+  wire [BUFFER_INDEX_W-1:0] out_head_index = out_buffer_rd[BUFFER_INDEX_W-1:0];
+  wire [PAIR_W-1:0] out_head = out_buffer_r[out_head_index][PAIR_W-1:0];
+  wire [CHECK_W-1:0] out_head_syndrome = out_entry_syndrome[out_head_index*CHECK_W+:CHECK_W];
   wire [PAIR_W-1:0] out_head_fixed;
   wire out_head_corrected;
   wire out_head_uncorrectable;
-
-  mlg_secded_enc #(
-      .DATA_W (PAIR_W),
-      .CHECK_W(CHECK_W)
-  ) u_head_check (
-      .enc_data (out_head[PAIR_W-1:0]),
-      .enc_check(out_head_recheck)
-  );
 
   mlg_secded_dec #(
       .DATA_W (PAIR_W),
       .CHECK_W(CHECK_W)
   ) u_head_correct (
-      .dec_data         (out_head[PAIR_W-1:0]),
-      .dec_syndrome     (out_head_recheck ^ out_head[RING_W-1:PAIR_W]),
+      .dec_data         (out_head),
+      .dec_syndrome     (out_head_syndrome),
       .dec_fixed_data   (out_head_fixed),
       .dec_corrected    (out_head_corrected),
       .dec_uncorrectable(out_head_uncorrectable)
@@ -545,17 +626,20 @@ module mlg_rtr_output #(
   assign rout_tvalid = out_port_valid;
 
   // Hold-off count. It restarts at every accepted word and whenever nothing
-  // is presented, and holds under W_SAFE and while the flush lasts.
+  // is presented, and holds under W_SAFE and while the flush lasts. We keep
+  // the count plus one, so that the limit compare has no adder in front.
+  localparam HOLDOFF_HALF_W = RTR_HOLDOFF_W / 2;
+  localparam [RTR_HOLDOFF_W-1:0] HOLDOFF_START = 1;
   wire [RTR_HOLDOFF_W-1:0] out_holdoff_q;
   wire out_stall = out_port_valid & ~rout_tready;
-  wire [RTR_HOLDOFF_W:0] out_holdoff_step = {1'b0, out_holdoff_q} + 1'b1;
+  wire [RTR_HOLDOFF_W-1:0] out_holdoff_step = out_holdoff_q + 1'b1;
   wire out_holdoff_hold = wrp_force | out_flushing_q;
-  wire [RTR_HOLDOFF_W-1:0] out_holdoff_next = !out_stall ? {RTR_HOLDOFF_W{1'b0}} :
-      out_holdoff_hold ? out_holdoff_q : out_holdoff_step[RTR_HOLDOFF_W-1:0];
+  wire [RTR_HOLDOFF_W-1:0] out_holdoff_next = !out_stall ? HOLDOFF_START :
+      out_holdoff_hold ? out_holdoff_q : out_holdoff_step;
 
   mlg_tmr_reg #(
       .WIDTH      (RTR_HOLDOFF_W),
-      .RESET_VALUE({RTR_HOLDOFF_W{1'b0}})
+      .RESET_VALUE(HOLDOFF_START)
   ) u_holdoff (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -565,11 +649,19 @@ module mlg_rtr_output #(
       .tmr_fix    (out_fix[FIX_HOLDOFF])
   );
 
+  // Limit compare, split in halves so that no carry runs the whole width
+  wire [RTR_HOLDOFF_W-HOLDOFF_HALF_W-1:0] out_holdoff_high = out_holdoff_q[RTR_HOLDOFF_W-1:HOLDOFF_HALF_W];
+  wire [RTR_HOLDOFF_W-HOLDOFF_HALF_W-1:0] out_limit_high = cfg_holdoff[RTR_HOLDOFF_W-1:HOLDOFF_HALF_W];
+  wire [HOLDOFF_HALF_W-1:0] out_holdoff_low = out_holdoff_q[HOLDOFF_HALF_W-1:0];
+  wire [HOLDOFF_HALF_W-1:0] out_limit_low = cfg_holdoff[HOLDOFF_HALF_W-1:0];
+  wire out_holdoff_reach = (out_holdoff_high > out_limit_high) |
+      ((out_holdoff_high == out_limit_high) & (out_holdoff_low >= out_limit_low));
+
   // Flush. It starts at the edge at which the count reaches the limit and
   // ends once the presented word is accepted and every open packet and the
   // choice are given back.
   assign out_flush_start = out_stall & ~out_holdoff_hold & (cfg_holdoff != {RTR_HOLDOFF_W{1'b0}}) &
-      (out_holdoff_step >= {1'b0, cfg_holdoff});
+      out_holdoff_reach;
   assign out_flush_end = ~out_front_valid & ~out_back_valid & ~out_third_valid & ~sch_next_valid &
       out_port_free;
 

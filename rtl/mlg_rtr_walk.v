@@ -17,6 +17,8 @@ module mlg_rtr_walk #(
     ing_wr_data,
     out_rd_en,
     out_rd_addr,
+    out_rd_candidate,
+    out_rd_candidate_addr,
     out_fix_en,
     out_fix_addr,
     out_fix_data,
@@ -45,9 +47,12 @@ module mlg_rtr_walk #(
   localparam CHECK_W = RTR_CHECK_W;
   localparam RING_W = RTR_RING_W;
   localparam ENTRIES = RTR_QUEUE_DEPTH;
-  // Reports reach us three cycles after their read was issued, so a write
-  // issued in any of the three cycles before a report can postdate its read.
-  localparam HISTORY = 3;
+  // Finds are checked against pending and recent writes four cycles after
+  // their read was issued, so a write issued in any of the four cycles before
+  // can postdate the read. The walk's double errors are taken a cycle
+  // earlier, against three of them.
+  localparam HISTORY = 4;
+  localparam POISON_HISTORY = 3;
   localparam SLOTS = 2;
 
   input wire clk;
@@ -58,6 +63,8 @@ module mlg_rtr_walk #(
   input wire [RING_W-1:0] ing_wr_data;
   input wire [RTR_OUTPUTS-1:0] out_rd_en;
   input wire [RTR_OUTPUTS*ADDR_W-1:0] out_rd_addr;
+  input wire [RTR_OUTPUTS-1:0] out_rd_candidate;
+  input wire [RTR_OUTPUTS*ADDR_W-1:0] out_rd_candidate_addr;
   input wire [RTR_OUTPUTS-1:0] out_fix_en;
   input wire [RTR_OUTPUTS*ADDR_W-1:0] out_fix_addr;
   input wire [RTR_OUTPUTS*RING_W-1:0] out_fix_data;
@@ -79,6 +86,8 @@ module mlg_rtr_walk #(
   // Output reads by slot phase
   wire [RTR_MAX_OUTPUTS-1:0] wlk_out_rd_en_all;
   wire [RTR_MAX_OUTPUTS*ADDR_W-1:0] wlk_out_rd_addr_all;
+  wire [RTR_MAX_OUTPUTS-1:0] wlk_out_candidate_all;
+  wire [RTR_MAX_OUTPUTS*ADDR_W-1:0] wlk_out_candidate_addr_all;
 
   genvar slot_output;
   generate
@@ -89,15 +98,22 @@ module mlg_rtr_walk #(
         assign wlk_out_rd_en_all[slot_output] = out_rd_en[slot_output];
         assign wlk_out_rd_addr_all[slot_output*ADDR_W+:ADDR_W] =
             out_rd_addr[slot_output*ADDR_W+:ADDR_W];
+        assign wlk_out_candidate_all[slot_output] = out_rd_candidate[slot_output];
+        assign wlk_out_candidate_addr_all[slot_output*ADDR_W+:ADDR_W] =
+            out_rd_candidate_addr[slot_output*ADDR_W+:ADDR_W];
       end else begin : g_unused
         assign wlk_out_rd_en_all[slot_output] = 1'b0;
         assign wlk_out_rd_addr_all[slot_output*ADDR_W+:ADDR_W] = {ADDR_W{1'b0}};
+        assign wlk_out_candidate_all[slot_output] = 1'b0;
+        assign wlk_out_candidate_addr_all[slot_output*ADDR_W+:ADDR_W] = {ADDR_W{1'b0}};
       end
     end
   endgenerate
 
   wire wlk_out_read = wlk_out_rd_en_all[slot_phase];
   wire [ADDR_W-1:0] wlk_out_addr = wlk_out_rd_addr_all[slot_phase*ADDR_W+:ADDR_W];
+  wire wlk_out_candidate = wlk_out_candidate_all[slot_phase];
+  wire [ADDR_W-1:0] wlk_out_candidate_addr = wlk_out_candidate_addr_all[slot_phase*ADDR_W+:ADDR_W];
 
   // Walk position
   reg wlk_active_r;
@@ -200,7 +216,8 @@ module mlg_rtr_walk #(
   wire [CHECK_W-1:0] wlk_s2_fresh = wlk_s2_check_error ? wlk_s2_recheck :
       wlk_raw_s2[RING_W-1:PAIR_W];
 
-  // Walk finds, registered so that they arrive as late as the outputs' reports
+  // Walk finds. Single errors get one more stage, so that they arrive as late
+  // as the outputs' reports.
   reg wlk_single_s3;
   reg wlk_double_s3;
   reg [INDEX_W-1:0] wlk_entry_s3;
@@ -223,27 +240,65 @@ module mlg_rtr_walk #(
     wlk_data_s3  <= {wlk_s2_fresh, wlk_s2_fixed};
   end
 
-  // Output reports. The outputs read in different phases, so at most one
-  // reports in a cycle.
+  reg wlk_single_s4;
+  reg [INDEX_W-1:0] wlk_entry_s4;
+  reg [ADDR_W-1:0] wlk_addr_s4;
+  reg [RING_W-1:0] wlk_data_s4;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wlk_single_s4 <= 1'b0;
+    end else begin
+      wlk_single_s4 <= wlk_single_s3;
+    end
+  end
+
+  always @(posedge clk) begin
+    wlk_entry_s4 <= wlk_entry_s3;
+    wlk_addr_s4  <= wlk_addr_s3;
+    wlk_data_s4  <= wlk_data_s3;
+  end
+
+  // Output reports, registered. The outputs read in different phases, so at
+  // most one reports in a cycle.
+  reg wlk_report_any;
+  reg [ADDR_W-1:0] wlk_report_any_addr;
+  reg [RING_W-1:0] wlk_report_any_data;
+  reg [INDEX_W-1:0] wlk_report_any_entry;
+  integer reporter;
+
+  always @(*) begin
+    wlk_report_any       = 1'b0;
+    wlk_report_any_addr  = out_fix_addr[ADDR_W-1:0];
+    wlk_report_any_data  = out_fix_data[RING_W-1:0];
+    wlk_report_any_entry = out_fix_index[INDEX_W-1:0];
+    for (reporter = RTR_OUTPUTS - 1; reporter >= 0; reporter = reporter - 1) begin
+      if (out_fix_en[reporter]) begin
+        wlk_report_any       = 1'b1;
+        wlk_report_any_addr  = out_fix_addr[reporter*ADDR_W+:ADDR_W];
+        wlk_report_any_data  = out_fix_data[reporter*RING_W+:RING_W];
+        wlk_report_any_entry = out_fix_index[reporter*INDEX_W+:INDEX_W];
+      end
+    end
+  end
+
   reg wlk_report_valid;
   reg [ADDR_W-1:0] wlk_report_addr;
   reg [RING_W-1:0] wlk_report_data;
   reg [INDEX_W-1:0] wlk_report_entry;
-  integer reporter;
 
-  always @(*) begin
-    wlk_report_valid = 1'b0;
-    wlk_report_addr  = out_fix_addr[ADDR_W-1:0];
-    wlk_report_data  = out_fix_data[RING_W-1:0];
-    wlk_report_entry = out_fix_index[INDEX_W-1:0];
-    for (reporter = RTR_OUTPUTS - 1; reporter >= 0; reporter = reporter - 1) begin
-      if (out_fix_en[reporter]) begin
-        wlk_report_valid = 1'b1;
-        wlk_report_addr  = out_fix_addr[reporter*ADDR_W+:ADDR_W];
-        wlk_report_data  = out_fix_data[reporter*RING_W+:RING_W];
-        wlk_report_entry = out_fix_index[reporter*INDEX_W+:INDEX_W];
-      end
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wlk_report_valid <= 1'b0;
+    end else begin
+      wlk_report_valid <= wlk_report_any;
     end
+  end
+
+  always @(posedge clk) begin
+    wlk_report_addr  <= wlk_report_any_addr;
+    wlk_report_data  <= wlk_report_any_data;
+    wlk_report_entry <= wlk_report_any_entry;
   end
 
   // Recent writes: write-backs issued and ingest writes
@@ -302,8 +357,8 @@ module mlg_rtr_walk #(
       que_entry_valid
   );
   wire wlk_find_stale = stale_find(
-      wlk_addr_s3,
-      wlk_entry_s3,
+      wlk_addr_s4,
+      wlk_entry_s4,
       wlk_slot_valid_r,
       wlk_slot_addr_r,
       wlk_wb_seen_r,
@@ -314,19 +369,23 @@ module mlg_rtr_walk #(
       ing_wr_addr,
       que_entry_valid
   );
-  wire wlk_find_same = wlk_report_valid & (wlk_report_addr == wlk_addr_s3);
+  wire wlk_find_same = wlk_report_valid & (wlk_report_addr == wlk_addr_s4);
 
   // Free slots this cycle, the report first
   wire [SLOTS-1:0] wlk_slot_free = ~wlk_slot_valid_r;
   wire wlk_report_push = wlk_report_valid & ~wlk_report_stale & (|wlk_slot_free);
   wire [SLOTS-1:0] wlk_report_slot = wlk_slot_free[0] ? 2'b01 : 2'b10;
   wire [SLOTS-1:0] wlk_slot_left = wlk_slot_free & ~(wlk_report_push ? wlk_report_slot : 2'b00);
-  wire wlk_find_push = wlk_single_s3 & ~wlk_find_stale & ~wlk_find_same & (|wlk_slot_left);
+  wire wlk_find_push = wlk_single_s4 & ~wlk_find_stale & ~wlk_find_same & (|wlk_slot_left);
   wire [SLOTS-1:0] wlk_find_slot = wlk_slot_left[0] ? 2'b01 : 2'b10;
 
-  // Pending write-backs that the ingest overwrites or whose entry has gone
+  // Pending write-backs that the ingest overwrites or whose entry has gone.
+  // A write-back waits while port B may read its word in this cycle, taken
+  // from the read candidates so that the macros' write enable does not wait
+  // for the outputs' read decisions.
   reg [SLOTS-1:0] wlk_slot_drop;
   reg [SLOTS-1:0] wlk_slot_ready;
+  reg [SLOTS-1:0] wlk_slot_fill_r;
   integer slot;
 
   always @(*) begin
@@ -334,8 +393,11 @@ module mlg_rtr_walk #(
       wlk_slot_drop[slot] = wlk_slot_valid_r[slot] &
           (~que_entry_valid[wlk_slot_entry_r[slot*INDEX_W+:INDEX_W]] |
            (ing_wr_en & (ing_wr_addr == wlk_slot_addr_r[slot*ADDR_W+:ADDR_W])));
-      wlk_slot_ready[slot] = wlk_slot_valid_r[slot] & ~wlk_slot_drop[slot] & ~ing_wr_en &
-          ~(ram_rd_en & (ram_rd_addr == wlk_slot_addr_r[slot*ADDR_W+:ADDR_W]));
+      wlk_slot_ready[slot] = wlk_slot_valid_r[slot] & ~wlk_slot_fill_r[slot] &
+          ~wlk_slot_drop[slot] & ~ing_wr_en &
+          ~(wlk_out_candidate &
+            (wlk_out_candidate_addr == wlk_slot_addr_r[slot*ADDR_W+:ADDR_W])) &
+          ~(wlk_active_r & (wlk_addr_r == wlk_slot_addr_r[slot*ADDR_W+:ADDR_W]));
     end
   end
 
@@ -366,12 +428,41 @@ module mlg_rtr_walk #(
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
       if (wlk_report_push && wlk_report_slot[slot]) begin
         wlk_slot_addr_r[slot*ADDR_W+:ADDR_W]    <= wlk_report_addr;
-        wlk_slot_data_r[slot*RING_W+:RING_W]    <= wlk_report_data;
         wlk_slot_entry_r[slot*INDEX_W+:INDEX_W] <= wlk_report_entry;
       end else if (wlk_find_push && wlk_find_slot[slot]) begin
-        wlk_slot_addr_r[slot*ADDR_W+:ADDR_W]    <= wlk_addr_s3;
-        wlk_slot_data_r[slot*RING_W+:RING_W]    <= wlk_data_s3;
-        wlk_slot_entry_r[slot*INDEX_W+:INDEX_W] <= wlk_entry_s3;
+        wlk_slot_addr_r[slot*ADDR_W+:ADDR_W]    <= wlk_addr_s4;
+        wlk_slot_entry_r[slot*INDEX_W+:INDEX_W] <= wlk_entry_s4;
+      end
+    end
+  end
+
+  // Slot data lands a cycle after its push, from copies of both sources, so
+  // that the stale checks drive two flags rather than 144 enables. The slot
+  // cannot be written back in that cycle.
+  reg [ SLOTS-1:0] wlk_slot_from_find_r;
+  reg [RING_W-1:0] wlk_report_data_d;
+  reg [RING_W-1:0] wlk_find_data_d;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wlk_slot_fill_r      <= {SLOTS{1'b0}};
+      wlk_slot_from_find_r <= {SLOTS{1'b0}};
+    end else begin
+      for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+        wlk_slot_fill_r[slot] <= (wlk_report_push && wlk_report_slot[slot]) ||
+            (wlk_find_push && wlk_find_slot[slot]);
+        wlk_slot_from_find_r[slot] <= !(wlk_report_push && wlk_report_slot[slot]);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    wlk_report_data_d <= wlk_report_data;
+    wlk_find_data_d   <= wlk_data_s4;
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      if (wlk_slot_fill_r[slot]) begin
+        wlk_slot_data_r[slot*RING_W+:RING_W] <= wlk_slot_from_find_r[slot] ? wlk_find_data_d :
+            wlk_report_data_d;
       end
     end
   end
@@ -404,7 +495,7 @@ module mlg_rtr_walk #(
 
   always @(*) begin
     wlk_find_rewritten = ing_wr_en & (ing_wr_addr == wlk_addr_s3);
-    for (age = 0; age < HISTORY; age = age + 1) begin
+    for (age = 0; age < POISON_HISTORY; age = age + 1) begin
       wlk_find_rewritten = wlk_find_rewritten | (wlk_ing_seen_r[age] &
           (wlk_ing_seen_addr_r[age*ADDR_W+:ADDR_W] == wlk_addr_s3));
     end

@@ -24,7 +24,7 @@ module mlg_rtr_output_chk #(
     input logic                  out_back_valid,
     input logic                  out_third_valid,
     input logic [           2:0] out_buffer_count,
-    input logic [           2:0] out_in_flight,
+    input logic                  out_room,
     input logic                  out_push,
     input logic                  out_pop,
     input logic                  out_s1_valid,
@@ -35,6 +35,8 @@ module mlg_rtr_output_chk #(
 );
 
   localparam int BUFFER_DEPTH = 4;
+
+  wire [2:0] out_in_flight = out_buffer_count + 3'(out_s1_valid) + 3'(out_s2_valid);
 
   default clocking cb @(posedge clk);
   endclocking
@@ -94,8 +96,8 @@ module mlg_rtr_output_chk #(
   assert property (out_push |-> out_buffer_count < BUFFER_DEPTH || out_pop);
   a_buffer_no_underflow :
   assert property (out_pop |-> out_buffer_count != 0);
-  a_in_flight_sum :
-  assert property (out_in_flight == out_buffer_count + out_s1_valid + out_s2_valid);
+  a_room :
+  assert property (out_room == (out_in_flight < BUFFER_DEPTH));
 
   // Packets: at most three open, no start while closed, and every packet
   // taken is either sent whole or abandoned, with one done bit each
@@ -168,7 +170,7 @@ bind mlg_rtr_output mlg_rtr_output_chk #(
     .out_back_valid    (out_back_valid),
     .out_third_valid   (out_third_valid),
     .out_buffer_count  (out_buffer_count),
-    .out_in_flight     (out_in_flight),
+    .out_room          (out_room),
     .out_push          (out_push),
     .out_pop           (out_pop),
     .out_s1_valid      (out_s1_valid_r),
