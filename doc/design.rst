@@ -669,6 +669,8 @@ Inputs
 
 The ingest registers a word as it is accepted, frames and checks it in the next cycle, and hands its ring write, entry push or drop to the queue one cycle later. The route table is compared with word 0's APID while word 0 is framed, the lowest matching entry is picked in the next cycle, and the verdict joins the checks of word 1, so an unpermitted or unrouted packet is dropped at word 1 like a length error. Words are paired into ring words with their check bits, and a drop simply moves the write pointer back to the packet's start, so the next packet overwrites the dropped one.
 
+The check bits are taken as a word is accepted, once for each half of a ring word, and a pair's bits are the XOR of its halves' bits, because the code is linear. An upset in a staged word is then a single error in the ring word, which is corrected when the word is read. The stage data registers load on every accepted word, and only the TMR control bits decide what is written, which keeps the word's header checks off the enables of the 72-bit stage.
+
 A packet reserves its queue entry and MAX_WORDS of ring at its start flag. The reservation count is rebuilt every cycle from the ingest's TMR state (the open packet and one whose end is still in the pipeline), rather than kept as a counter fed by pulses, because a single upset in such a pulse would leak an entry for good. ``rin_tready`` between packets is a registered room flag. Inside a packet it is always high, because the reservation already covers the largest packet.
 
 A good end writes the entry at the tail two cycles after the last word, in the same cycle as the last ring write, so an output can read the packet from the next cycle on. Each output has its own send pointer into the queue. It stops at an entry that is destined for that output and not done for it, and passes over the others one per cycle. While the output is closed, the same pointer marks every entry it passes as done, which is the close sweep, and an entry written while the output is closed gets its done bit at once. The entry at the release index leaves the queue as soon as all its done bits are set, one per cycle, and its ring words become free.
@@ -676,18 +678,18 @@ A good end writes the entry at the tail two cycles after the last word, in the s
 Outputs
 ~~~~~~~
 
-The scheduler registers the heads of every queue and takes one in the next cycle when its choice register is empty and the output is open. It prefers the turn input's head while that fits the input's deficit. Otherwise the turn ends, and the next input in order with a packet waiting starts its turn by adding its quantum to the deficit it kept. An input keeps what is left when its turn ends on a packet that does not fit, and drops it when nothing of it waits, so a backlogged input gets its quantum per turn whatever its packet lengths. For example, with a quantum of 256 and packets of 200 words, an input keeps 56, 112 and 168 words after its first three turns, each with one packet, and sends two packets in the fourth. Each input has its own TMR deficit of 13 bits, since a kept rest of up to 255 words plus a quantum of up to 4,095 does not fit in 12. The queue shows, beside each head, whether a packet for the output waits at or behind its send pointer. A queue that is still passing over another output's entries has such a packet pending but no head yet, and the scheduler then waits for it instead of ending the turn. The choice waits in a TMR register until the output starts it.
+The scheduler registers the heads of every queue and takes one in the next cycle when its choice register is empty and the output is open. It prefers the turn input's head while that fits the input's deficit. Otherwise the turn ends, and the next input in order with a packet waiting starts its turn by adding its quantum to the deficit it kept. An input keeps what is left when its turn ends on a packet that does not fit, and drops it when nothing of it waits, so a backlogged input gets its quantum per turn whatever its packet lengths. For example, with a quantum of 256 and packets of 200 words, an input keeps 56, 112 and 168 words after its first three turns, each with one packet, and sends two packets in the fourth. Each input has its own TMR deficit of 13 bits, since a kept rest of up to 255 words plus a quantum of up to 4,095 does not fit in 12. Whether each head fits its input's deficit is compared as the head register takes the head, a cycle ahead of the choice. A deficit changes only at a take, which is followed by a settle cycle, or when a turn ends, which leaves no turn to go on with, so the registered compare is never stale where it is used. The queue shows, beside each head, whether a packet for the output waits at or behind its send pointer. A queue that is still passing over another output's entries has such a packet pending but no head yet, and the scheduler then waits for it instead of ending the turn. The choice waits in a TMR register until the output starts it.
 
-The output reads one ring word per read, in cycles where the slot phase equals its index, so each output has half of every ring's read port and the two outputs never meet. Read data is registered straight from the macro, decoded in the next stage and written into a four-entry buffer with its check bits, and it is corrected as it loads the output register. Up to three packets can be open at once, from the one at the port to the one being read, so 2-word packets can follow each other without a gap. A backlogged output therefore sends a packet of L words in L + (L mod 2) cycles. The output register (data, start, poison, last and valid) is three copies with the vote at the port, so an upset during a long hold-off never changes a presented word.
+The output reads one ring word per read, in cycles where the slot phase equals its index, so each output has half of every ring's read port and the two outputs never meet. Read data is registered straight from the macro and written into a four-entry buffer with its check bits in the next stage, and it is corrected as it loads the output register. Beside the buffer, the check bits of the word read are recomputed in that stage and the syndrome is decoded in the next. A single error goes to the walk of its ring, which registers it four cycles after the read was issued, and a double error reaches the queue in the same cycle. Up to three packets can be open at once, from the one at the port to the one being read, so 2-word packets can follow each other without a gap. Whether the buffer has room for one more read is a TMR flag registered from the next pointers, so a read decision starts from flip-flops, and each buffer entry has its own check, so that the head pointer selects a syndrome rather than feeding an encoder. A backlogged output therefore sends a packet of L words in L + (L mod 2) cycles. The output register (data, start, poison, last and valid) is three copies with the vote at the port, so an upset during a long hold-off never changes a presented word.
 
-The hold-off count runs on the core's view of the handshake and stops while the wrapper forces it. At the limit the output raises its closed level, hands back every open packet and its choice as done (one per cycle), and keeps the presented word until it is accepted. When that word is a packet's last, the packet is not cut. It stays open while the packets behind it are handed back, and it retires as a sent packet when the word is accepted. Note that its entry is held until then, and entries leave their queue in order, so a receiver that never takes that word also holds the input's later entries.
+The hold-off count runs on the core's view of the handshake and stops while the wrapper forces it. We keep it plus one and compare it with the limit in two halves, so the flush decision has no carry across all 24 bits. At the limit the output raises its closed level, hands back every open packet and its choice as done (one per cycle), and keeps the presented word until it is accepted. When that word is a packet's last, the packet is not cut. It stays open while the packets behind it are handed back, and it retires as a sent packet when the word is accepted. Note that its entry is held until then, and entries leave their queue in order, so a receiver that never takes that word also holds the input's later entries.
 
 Ring ports and upsets
 ~~~~~~~~~~~~~~~~~~~~~
 
-Each ring is two 512x32 and one 512x8 two-port macros (256-word parts in the small build). Port A writes and port B reads, and the walk of each ring owns both. Port B goes to the output whose slot phase it is, and in the slots no output takes, the walk reads the words of the valid entries, oldest first. Single errors found by an output or by the walk enter a write-back queue of two. A find is counted only when its address is not already pending or just written back, so a word read by both outputs counts once. Write-backs go on port A in cycles that the ingest leaves free, never to the address that port B reads in the same cycle, and a write-back whose word has been released or rewritten meanwhile is dropped. A double error found by the walk or an output sets the entry's poisoned flag, and the queue counts the flag's rising edge, so a packet counts once in UNCORRECTABLE.
+Each ring is two 512x32 and one 512x8 two-port macros (256-word parts in the small build). Port A writes and port B reads, and the walk of each ring owns both. Port B goes to the output whose slot phase it is, and in the slots no output takes, the walk reads the words of the valid entries, oldest first. Single errors found by an output or by the walk enter a write-back queue of two. A find is counted only when its address is not already pending or just written back, so a word read by both outputs counts once. Write-backs go on port A in cycles that the ingest leaves free, never to an address that port B may read in the same cycle, and a write-back whose word has been released or rewritten meanwhile is dropped. The addresses that port B may read are taken from flip-flops rather than from the reads themselves, because an output's read depends on its port's ready and would put the macros' write enable at the end of a long path. They are the next ring word of the packet that the slot's output is reading, or the start of its chosen packet when it reads none, and the walk's own position. A write-back to one of them waits. A slot takes its address when a find is queued and its data one cycle later, so that the stale checks set two flags rather than the enables of 144 data bits, and it cannot be written back in that cycle. A double error found by the walk or an output sets the entry's poisoned flag, and the queue counts the flag's rising edge, so a packet counts once in UNCORRECTABLE.
 
-The ingest's stage registers hold a word for one or two cycles before its check bits exist, so an upset there is not seen by SECDED. That window is the same as in the compressor's packer and is listed in the known issues.
+The header fields of words 0 and 1 are checked from the ingest's word register in the cycle after they are accepted, without correction, so an upset of such a field in that one cycle can drop the packet or send it to the wrong output. The words themselves reach the ring with check bits taken before the register, so their stored copy stays correctable.
 
 Host
 ~~~~
