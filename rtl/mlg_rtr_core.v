@@ -1,9 +1,9 @@
-// Router core: per input an ingest, a packet queue, a ring of two-port SRAM
-// and the walk that owns the ring's ports, per output a scheduler and an
-// output, and the register block. The slot phase gives output o the ring
-// read ports in the cycles where it equals o, and the walk takes the rest.
-// Buses between units put output o's signal for input i at o * IN + i when
-// an output drives it and at i * OUT + o when a queue does.
+// Router core. Each input has an ingest, a packet queue, a ring of two-port
+// SRAM and the walk that owns the ring's ports, and each output has a
+// scheduler and an output unit. Output o gets the ring read ports in the
+// cycles where the slot phase equals o, and the walk takes the rest. Buses
+// put output o's signal for input i at o * IN + i when an output drives it,
+// and at i * OUT + o when a queue does.
 module mlg_rtr_core #(
     parameter RTR_INPUTS      = 4,
     parameter RTR_OUTPUTS     = 2,

@@ -1,9 +1,8 @@
 // Register block of the router. Every APB access takes two cycles: the edge
-// that ends the setup phase registers the read word, the refusal verdict
-// and PREADY, and a write that is not refused lands at the edge that ends
-// the access phase. The configuration lives in mlg_rtr_host_regs. This block
-// keeps the counters, with their increments registered first, the TMR fix
-// sum and the interrupt causes.
+// that ends the setup phase registers the read word, the refusal and PREADY,
+// and a write that is not refused lands at the edge that ends the access
+// phase. The configuration lives in mlg_rtr_host_regs, and this block keeps
+// the counters, the TMR fix sum and the interrupt causes.
 module mlg_rtr_host #(
     parameter RTR_INPUTS      = 4,
     parameter RTR_OUTPUTS     = 2,

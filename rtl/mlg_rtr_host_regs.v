@@ -1,8 +1,8 @@
-// Configuration registers of the router, each a TMR register. The block
-// checks a write in its setup phase against the stored values and the queue
-// state, and mlg_rtr_host registers the verdict as PSLVERR. A write lands at
-// the edge that ends its access phase. Fields of inputs and outputs that the
-// build lacks are not stored, so they read as zero and drop writes.
+// Configuration registers of the router, each a TMR register. We check a
+// write in its setup phase against the stored values and the queue state,
+// and mlg_rtr_host registers the verdict as PSLVERR. Fields of inputs and
+// outputs that the build lacks are not stored, so they read as zero and
+// drop writes.
 module mlg_rtr_host_regs #(
     parameter RTR_INPUTS      = 4,
     parameter RTR_OUTPUTS     = 2,

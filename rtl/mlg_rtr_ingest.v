@@ -1,10 +1,9 @@
-// Packet input of the router. A word is registered as it is accepted and
-// framed and checked in the next cycle, and its ring word, queue entry or
-// drop goes to the queue one cycle after that. The route table is compared
-// with word 0's APID while word 0 is framed and the winner is picked in the
-// next cycle, so the route verdict joins the checks of word 1 one stage late
-// and can still turn word 1's outcome into a route drop. A packet holds a
-// queue entry and MAX_WORDS of ring from its start flag, which keeps
+// Packet input of the router. A word is registered as it is accepted, framed
+// and checked in the next cycle, and its ring word, queue entry or drop goes
+// to the queue a cycle later. The route table is compared with word 0's APID
+// while word 0 is framed, and the verdict joins the checks of word 1 one
+// stage late, where it can still turn word 1 into a route drop. A packet
+// holds a queue entry and MAX_WORDS of ring from its start flag, which keeps
 // rin_tready high inside it.
 module mlg_rtr_ingest #(
     parameter RTR_OUTPUTS = 2,
@@ -191,10 +190,9 @@ module mlg_rtr_ingest #(
       .tmr_fix(ing_fix[FIX_STAGE1])
   );
 
-  // Check bits of the word in either half of a ring word. The code is
-  // linear, so a pair's check bits are the XOR of its halves' bits. We take
-  // them as the word arrives, and an upset in a staged word is then a single
-  // error in the ring word, corrected when it is read.
+  // Check bits of the word in either half of a ring word, XORed later into
+  // the pair's. Taken on arrival, they turn an upset in a staged word into a
+  // single error in the ring.
   localparam CHECK_W = RTR_CHECK_W;
   wire [CHECK_W-1:0] ing_low_check_in;
   wire [CHECK_W-1:0] ing_high_check_in;
@@ -357,9 +355,8 @@ module mlg_rtr_ingest #(
   wire [CHECK_W-1:0] ing_pair_check = ing_odd_word ? ing_pair_low_check_r ^ ing_high_check_s1 :
       ing_low_check_s1;
 
-  // The pair and stage registers load on every word, not only on the ones
-  // that are stored, which keeps the word's checks off their enables. Only
-  // the TMR control bits decide what is written.
+  // Pair and stage data load on every word, which keeps the word's checks
+  // off their enables. The TMR control bits decide what is written.
   always @(posedge clk) begin
     if (ing_valid_s1 && !ing_odd_word) begin
       ing_pair_low_r       <= ing_data_s1;

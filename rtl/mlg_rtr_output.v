@@ -1,12 +1,10 @@
-// One router output. In its own slot phase it reads one ring word (two packet
-// words) of the packet it is reading, starting the scheduler's choice as soon
-// as the previous packet's last read has gone. Ring words enter a four-entry
+// One router output. In its own slot phase it reads one ring word of the
+// packet it is reading, and it starts the scheduler's choice as soon as the
+// previous packet's last read has gone. Ring words wait in a four-entry
 // buffer with their check bits and are corrected as they load the TMR output
-// register, which is framed by a word count of its own. Up to three packets
-// are open, from the one at the port to the one being read, so that 2-word
-// packets follow each other without a gap. A hold-off flush abandons them and
-// the choice, holds the presented word until it is accepted and keeps the
-// output closed until then.
+// register, and up to three packets are open at once, so 2-word packets
+// follow each other without a gap. A hold-off flush abandons them and the
+// choice, and keeps the output closed until the presented word is accepted.
 module mlg_rtr_output #(
     parameter RTR_INPUTS = 4,
     parameter RTR_RING_ADDR_W = 9,
@@ -226,9 +224,8 @@ module mlg_rtr_output #(
 
   assign out_rd_addr = out_issue_addr;
 
-  // The word that we may read in this slot, from flip-flops only. The walk
-  // holds its write-backs off this address rather than off the read itself,
-  // which depends on the port's ready.
+  // Word that we may read in this slot, from flip-flops only. The walk keeps
+  // its write-backs off it, because the read itself waits for the port.
   wire [INPUT_W-1:0] out_candidate_input = out_reading ? out_read_input : sch_next_input;
   wire out_candidate = out_phase & (out_reading | sch_next_valid);
 
@@ -265,9 +262,8 @@ module mlg_rtr_output #(
     out_raw_s2     <= ring_rd_data;
   end
 
-  // Check of the word read, for the write-back and the poisoned flag. The
-  // syndrome is registered before the decode, which keeps the ring select,
-  // the check and the decode out of one cycle.
+  // Check of the word read. The syndrome is registered before the decode to
+  // keep the ring select, check and decode out of one cycle.
   wire [RTR_MAX_INPUTS*RING_W-1:0] out_raw_all;
 
   generate
@@ -338,8 +334,7 @@ module mlg_rtr_output #(
   wire [CHECK_W-1:0] out_s3_fresh = out_s3_check_error ? out_s3_recheck_r :
       out_s3_word_r[RING_W-1:PAIR_W];
 
-  // Error reports. A single error goes to the walk of its ring, which
-  // registers it, and a double error is registered here for the queue.
+  // Error reports, registered by the walk and here for the queue
   reg [RTR_INPUTS-1:0] out_poison_set_r;
   reg [INDEX_W-1:0] out_poison_index_r;
   integer report;
@@ -387,10 +382,8 @@ module mlg_rtr_output #(
   wire [BUFFER_PTR_W-1:0] out_buffer_rd_next = out_flushing_q ? out_buffer_wr :
       out_buffer_rd + {{(BUFFER_PTR_W - 1) {1'b0}}, out_pop};
 
-  // Room for one more read, registered from the next pointers and stage
-  // flags, so that the read decision starts from flip-flops. The pop, which
-  // follows the port's ready, joins at the last gate. A flush empties the
-  // buffer and stops the stages.
+  // Room for one more read, registered so that the read decision starts
+  // from flip-flops. The pop follows the port's ready and joins last.
   wire [BUFFER_PTR_W-1:0] out_in_flight_kept = out_buffer_wr_next - out_buffer_rd +
       {{(BUFFER_PTR_W - 1) {1'b0}}, out_s1_valid_next} +
       {{(BUFFER_PTR_W - 1) {1'b0}}, out_s2_valid_next};
@@ -421,8 +414,8 @@ module mlg_rtr_output #(
       .tmr_fix    (out_fix[FIX_BUFFER])
   );
 
-  // Correction of the buffer head. Each entry has its own check, so that
-  // the head pointer selects a syndrome rather than feeding an encoder.
+  // Correction of the buffer head. Each entry has its own check, so the head
+  // pointer selects a syndrome rather than feeding an encoder.
   wire [BUFFER_DEPTH*CHECK_W-1:0] out_entry_syndrome;
   genvar buffer_entry;
 
@@ -625,9 +618,8 @@ module mlg_rtr_output #(
   assign rout_tlast  = out_port_last;
   assign rout_tvalid = out_port_valid;
 
-  // Hold-off count. It restarts at every accepted word and whenever nothing
-  // is presented, and holds under W_SAFE and while the flush lasts. We keep
-  // the count plus one, so that the limit compare has no adder in front.
+  // Hold-off count, kept plus one so that the limit compare has no adder in
+  // front. It holds under W_SAFE and while the flush lasts.
   localparam HOLDOFF_HALF_W = RTR_HOLDOFF_W / 2;
   localparam [RTR_HOLDOFF_W-1:0] HOLDOFF_START = 1;
   wire [RTR_HOLDOFF_W-1:0] out_holdoff_q;
@@ -649,7 +641,7 @@ module mlg_rtr_output #(
       .tmr_fix    (out_fix[FIX_HOLDOFF])
   );
 
-  // Limit compare, split in halves so that no carry runs the whole width
+  // Limit compare in halves
   wire [RTR_HOLDOFF_W-HOLDOFF_HALF_W-1:0] out_holdoff_high = out_holdoff_q[RTR_HOLDOFF_W-1:HOLDOFF_HALF_W];
   wire [RTR_HOLDOFF_W-HOLDOFF_HALF_W-1:0] out_limit_high = cfg_holdoff[RTR_HOLDOFF_W-1:HOLDOFF_HALF_W];
   wire [HOLDOFF_HALF_W-1:0] out_holdoff_low = out_holdoff_q[HOLDOFF_HALF_W-1:0];
@@ -657,9 +649,8 @@ module mlg_rtr_output #(
   wire out_holdoff_reach = (out_holdoff_high > out_limit_high) |
       ((out_holdoff_high == out_limit_high) & (out_holdoff_low >= out_limit_low));
 
-  // Flush. It starts at the edge at which the count reaches the limit and
-  // ends once the presented word is accepted and every open packet and the
-  // choice are given back.
+  // Flush, until the presented word is accepted and every open packet and
+  // the choice are given back
   assign out_flush_start = out_stall & ~out_holdoff_hold & (cfg_holdoff != {RTR_HOLDOFF_W{1'b0}}) &
       out_holdoff_reach;
   assign out_flush_end = ~out_front_valid & ~out_back_valid & ~out_third_valid & ~sch_next_valid &

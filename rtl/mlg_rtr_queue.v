@@ -1,9 +1,9 @@
 // Packet queue of one router input: ring pointers, room for the next packet
-// and 16 entries with one done bit per output. Entries are written in arrival
-// order and released in that order once every output is done with the head.
-// Each output has its own send pointer, which stops at the entries it has to
-// send, passes over the rest and marks every entry it passes while the output
-// is closed as done. Pointers carry a wrap bit, and all control state is TMR.
+// and 16 entries with one done bit per output. Entries are written and
+// released in arrival order, and the oldest leaves once every output is done
+// with it. Each output has its own send pointer, which stops at the entries
+// it has to send, passes over the rest and, while the output is closed,
+// marks every entry it passes as done.
 module mlg_rtr_queue #(
     parameter RTR_OUTPUTS = 2,
     parameter RTR_RING_ADDR_W = 9

@@ -1,12 +1,9 @@
-// Deficit round robin over the inputs for one output. The queue heads are
-// registered, and whenever the choice register is empty and the output is
-// open we take one head in the next cycle: the turn input's head while it
-// fits its deficit, else the head of the next input in order that has a
-// packet waiting, which starts a new turn and adds its quantum to what that
-// input kept from its last turn. An input whose queue still passes over
-// other outputs' entries has a packet pending but no head yet, and then we
-// wait for it rather than skip its turn. The choice waits in the register
-// until the output starts or abandons it.
+// Deficit round robin over the inputs for one output. We register the queue
+// heads and, when the choice register is empty and the output is open, take
+// the turn input's head while it fits its deficit, or else start the next
+// waiting input's turn by adding its quantum to what it kept. An input whose
+// queue still passes over other outputs' entries has a packet pending but no
+// head yet, and we wait for it rather than skip its turn.
 module mlg_rtr_sched #(
     parameter RTR_INPUTS = 4,
     parameter RTR_RING_ADDR_W = 9
@@ -144,9 +141,7 @@ module mlg_rtr_sched #(
   reg [SETTLE_W-1:0] sch_settle_r;
   wire sch_decide = ~sch_choice_valid & ~out_closed & (sch_settle_r == {SETTLE_W{1'b0}});
 
-  // Deficit of every input, and each input's head against it. The sums are
-  // formed per input, ahead of the choice, to keep the muxes out of the
-  // adders.
+  // Deficits, with the sums formed per input ahead of the choice
   wire [RTR_INPUTS*DEFICIT_W-1:0] sch_deficit_q;
   wire [RTR_MAX_INPUTS-1:0] sch_fits_all;
   reg [RTR_INPUTS-1:0] sch_fits_r;
@@ -180,10 +175,9 @@ module mlg_rtr_sched #(
     end
   endgenerate
 
-  // Fit of each head, compared a cycle ahead on the queue's head as the head
-  // register takes it. A deficit changes only at a take, which is followed
-  // by a settle cycle, or when a turn ends, which leaves no turn to go on
-  // with, so the compare is never stale where it is used.
+  // Fit of each head, compared as the head register takes it. A deficit
+  // changes only at a take, which is followed by a settle cycle, or at a
+  // turn end, after which no turn goes on, so the compare is never stale.
   integer fit;
 
   always @(posedge clk or negedge rst_n) begin

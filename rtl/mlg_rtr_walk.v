@@ -1,10 +1,9 @@
 // Port arbitration and scrub walk of one input ring. Port B serves the output
-// whose slot phase it is, and the walk reads the words of the valid queue
-// entries, oldest entry first, in the slots that no output takes. Single
-// errors found by the outputs or the walk enter a write-back queue of two,
-// counted once, and are written on port A in cycles the ingest leaves free,
-// never to the address port B reads in that cycle. A double error found by
-// the walk sets the entry's poisoned flag.
+// whose slot phase it is, and in the slots that no output takes the walk
+// reads the words of the valid queue entries, oldest first. Single errors
+// found by the outputs or the walk enter a write-back queue of two, counted
+// once, and are written on port A in cycles that the ingest leaves free. A
+// double error found by the walk sets the entry's poisoned flag.
 module mlg_rtr_walk #(
     parameter RTR_OUTPUTS = 2,
     parameter RTR_RING_ADDR_W = 9
@@ -379,10 +378,9 @@ module mlg_rtr_walk #(
   wire wlk_find_push = wlk_single_s4 & ~wlk_find_stale & ~wlk_find_same & (|wlk_slot_left);
   wire [SLOTS-1:0] wlk_find_slot = wlk_slot_left[0] ? 2'b01 : 2'b10;
 
-  // Pending write-backs that the ingest overwrites or whose entry has gone.
-  // A write-back waits while port B may read its word in this cycle, taken
-  // from the read candidates so that the macros' write enable does not wait
-  // for the outputs' read decisions.
+  // Pending write-backs. One waits while port B may read its word, taken from
+  // the read candidates so that the macros' write enable does not wait for
+  // the outputs' read decisions.
   reg [SLOTS-1:0] wlk_slot_drop;
   reg [SLOTS-1:0] wlk_slot_ready;
   reg [SLOTS-1:0] wlk_slot_fill_r;
@@ -436,9 +434,8 @@ module mlg_rtr_walk #(
     end
   end
 
-  // Slot data lands a cycle after its push, from copies of both sources, so
-  // that the stale checks drive two flags rather than 144 enables. The slot
-  // cannot be written back in that cycle.
+  // Slot data lands a cycle after its push, so that the stale checks drive
+  // two flags rather than 144 enables
   reg [ SLOTS-1:0] wlk_slot_from_find_r;
   reg [RING_W-1:0] wlk_report_data_d;
   reg [RING_W-1:0] wlk_find_data_d;

@@ -1,8 +1,8 @@
-// P1500 test wrapper of the router core. Every functional input and output
-// bit of the core passes one boundary cell of the shared chain, inputs
-// first, then outputs, in the order of the port list below and each bus from
-// bit 0. The WIR and the W_SAFE forcing are the detector's own units, and the
-// forcing flag also goes to the core, whose hold-off counts stop under it.
+// P1500 test wrapper of the router core. Every functional bit of the core
+// passes one boundary cell of the shared chain, inputs first, then outputs,
+// in the order of the port list below and each bus from bit 0. The WIR and
+// W_SAFE forcing are the detector's own units, and the forcing flag also
+// goes to the core, whose hold-off counts stop under it.
 module mlg_rtr_wrapper #(
     parameter RTR_INPUTS  = 4,
     parameter RTR_OUTPUTS = 2
