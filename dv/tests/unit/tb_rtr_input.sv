@@ -427,12 +427,27 @@ module tb;
   int exp_uncorrectable = 0;
   int seen_uncorrectable = 0;
 
+  // Upsets of the staged payload words: each one must reach the ring as a
+  // single error against the check bits of the word that arrived
+  int stage_flip_percent = 0;
+  int stage_flips = 0;
+  bit stage_flipped_packet = 1'b0;
+  bit stage_singles[int];
+
   // Ring contents of a taken packet against the words that went in
   task automatic check_ring(input int id, input int start);
     for (int pair = 0; pair < (p_length[id] + 1) / 2; pair++) begin
       reg [31:0] low = p_word[id][2*pair];
       reg [31:0] high = (2 * pair + 1 < p_length[id]) ? p_word[id][2*pair+1] : 32'd0;
       reg [71:0] stored = ring[(start+pair)%RING_DEPTH];
+      if (stage_flip_percent > 0 && stored[71:64] === check_of(
+              {high, low}
+          ) && $countones(
+              stored[63:0] ^ {high, low}
+          ) == 1) begin
+        stage_singles[id*1024+pair] = 1'b1;
+        continue;
+      end
       if (stored !== {check_of({high, low}), high, low}) begin
         fail($sformatf(
              "packet %0d ring word %0d: %h, expected %h",
@@ -512,6 +527,21 @@ module tb;
       default: u_queue.g_write[15].u_entry.u_copy2.copy_q_r[position%ENTRY_TMR_W] ^= 1'b1;
     endcase
     flips++;
+  endtask
+
+  // Flip one bit of a payload word in the ingest's word register, or of the
+  // low word that waits there for its pair, at most once per packet. Words
+  // 0 and 1 are left alone, because their header fields are checked from
+  // the same register.
+  task automatic flip_stage();
+    int position = $urandom_range(0, 31);
+    if (!u_ingest.ing_valid_s1 || u_ingest.ing_user_s1 || stage_flipped_packet) return;
+    if (u_ingest.ing_state_now != 2'd2 || u_ingest.ing_word_q < 2) return;
+    if (u_ingest.ing_word_q[0] && u_ingest.ing_word_q >= 3 && $urandom_range(0, 1) == 1)
+      u_ingest.ing_pair_low_r[position] ^= 1'b1;
+    else u_ingest.ing_data_s1[position] ^= 1'b1;
+    stage_flips++;
+    stage_flipped_packet = 1'b1;
   endtask
 
   // Room as the model sees it, from the packets that ended well. The loose
@@ -760,6 +790,8 @@ module tb;
         wlk_poison_index <= 4'($urandom);
       end
       if ($urandom_range(1, 1000) <= flip_percent) flip_copy();
+      if (u_ingest.ing_valid_s1 && u_ingest.ing_user_s1) stage_flipped_packet = 1'b0;
+      if ($urandom_range(1, 100) <= stage_flip_percent) flip_stage();
     end
   end
 
@@ -1156,8 +1188,20 @@ module tb;
       if (round % 10 == 9) drain("random");
     end
     drain("random");
-    flip_percent   = 0;
+    flip_percent = 0;
     poison_percent = 0;
+
+    // Upsets of the staged payload words, on packets that every build routes
+    stage_flip_percent = 20;
+    for (int count = 0; count < 200; count++)
+    send_good($urandom_range(0, 1) ? 'h100 : 'h300, $urandom_range(4, 40));
+    drain("stage upsets");
+    stage_flip_percent = 0;
+    if (stage_flips < 50 || stage_singles.num() != stage_flips)
+      fail($sformatf(
+           "%0d stage upsets, %0d single errors found in the ring", stage_flips, stage_singles.num()
+           ));
+    $display("%s: %0d stage upsets, each a single error in the ring", NAME, stage_flips);
 
     // Every kind of event seen before the reset clears the counts
     for (int kind = 0; kind < KINDS; kind++) begin
