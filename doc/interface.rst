@@ -2045,6 +2045,8 @@ Each input has its own ring of 2^``RTR_RING_ADDR_W`` ring words and its own pack
 
 Between packets, ``rin_tready`` of input i is high only while the ring has at least ceil(MAX_WORDSi / 2) free ring words and the queue has an entry that is neither valid nor reserved. Inside a packet it is always high, so it falls only before a packet's first word. In the disabled state it is high. Room is taken at word 0: the packet reserves a queue entry and ceil(MAX_WORDSi / 2) ring words. Both reservations are taken at the first word, because a short packet ends before its entry is written, and the next first word can follow in the next cycle. A packet that ends well gives back the ring words it did not use and its entry becomes valid. A dropped packet gives back its entry and all its ring words. Room that is given back shows at ``rin_tready`` within four cycles. Admission depends only on the input's own ring, queue and registers, so no other input can stall it.
 
+Because admission keeps ceil(MAX_WORDSi / 2) ring words free for the next packet, input i can hold at most 2 (2^``RTR_RING_ADDR_W`` - ceil(MAX_WORDSi / 2)) packet words waiting before ``rin_tready`` falls. At the reset MAX_WORDS of 256 this is 768 words in the default build and 256 words in the small build. A source that must never be stalled needs its backlog to stay within this limit while it waits for its turns, which can take up to the service bound given below. Software can raise the limit by setting MAX_WORDSi to the longest packet that the source sends (in the small build, MAX_WORDS of 128 gives 384 words and 64 gives 448 words).
+
 A valid entry holds the packet's ring start, L, its destination mask, a poisoned flag and one done bit per output. A done bit is set when the entry is written if the output is not a destination or is closed, when the output accepts the packet's last word, or when the output abandons or sweeps the packet (see Closing and flushing). An entry leaves the queue, and its ring words become free, when it is the oldest valid entry and every done bit is set. At most one entry per input leaves per cycle.
 
 Outputs
