@@ -70,3 +70,34 @@ rtl/mlg_rtr_host.v
 rtl/mlg_rtr_core.v
 rtl/mlg_rtr_wrapper.v
 rtl/mlg_rtr_top.v
+dv/assert/mlg_arbiter_chk.sv
+dv/assert/mlg_enc_conv2_chk.sv
+dv/assert/mlg_enc_front_chk.sv
+dv/assert/mlg_enc_props_chk.sv
+dv/assert/mlg_enc_weights_chk.sv
+dv/assert/mlg_encoder_chk.sv
+dv/assert/mlg_formal_props_chk.sv
+dv/assert/mlg_hasher_chk.sv
+dv/assert/mlg_host_chk.sv
+dv/assert/mlg_ingest_chk.sv
+dv/assert/mlg_learn_chk.sv
+dv/assert/mlg_memory_chk.sv
+dv/assert/mlg_scorer_chk.sv
+dv/assert/mlg_scrubber_chk.sv
+dv/assert/mlg_telemetry_chk.sv
+dv/assert/mlg_wrapper_chk.sv
+dv/assert/mlg_cmp_coder_chk.sv
+dv/assert/mlg_cmp_host_chk.sv
+dv/assert/mlg_cmp_ingest_chk.sv
+dv/assert/mlg_cmp_packer_chk.sv
+dv/assert/mlg_cmp_packet_chk.sv
+dv/assert/mlg_cmp_wrapper_chk.sv
+dv/assert/mlg_ram_2p_chk.sv
+dv/assert/mlg_rtr_host_chk.sv
+dv/assert/mlg_rtr_ingest_chk.sv
+dv/assert/mlg_rtr_output_chk.sv
+dv/assert/mlg_rtr_props_chk.sv
+dv/assert/mlg_rtr_queue_chk.sv
+dv/assert/mlg_rtr_sched_chk.sv
+dv/assert/mlg_rtr_walk_chk.sv
+dv/assert/mlg_rtr_wrapper_chk.sv
