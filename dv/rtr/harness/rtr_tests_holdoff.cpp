@@ -76,7 +76,7 @@ RTR_TEST(holdoff_flush, 3000000) {
   }
   const double change = rates[1] / rates[0] - 1;
   char text[160];
-  std::snprintf(text, sizeof text, "output 0 rate %.4f words per cycle without the stall, %.4f with output 1 stuck (%+.2f%%)",
+  std::snprintf(text, sizeof text, "output 0 rate %.4f words per cycle without the stall, %.4f with output 1 stuck (%+.2f%%, target within 5%%)",
                 rates[0], rates[1], 100 * change);
   bench.figure(text);
   if (change > 0.05 || change < -0.05) bench.fail(std::string("output 0's rate moved more than 5%: ") + text);

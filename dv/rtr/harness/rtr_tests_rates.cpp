@@ -87,7 +87,7 @@ RTR_TEST(back_to_back, 2000000) {
     bench.figure("output " + std::to_string(o) + ": " + std::to_string(checked) +
                  " back-to-back packets of 4 to 40 words within L + (L mod 2) cycles, " + rate(words, cycles) +
                  " words per cycle, " + std::to_string(odd_with_gap) + " of " + std::to_string(odd) +
-                 " odd lengths with the idle cycle, " + std::to_string(late) + " over the bound");
+                 " odd lengths with the idle cycle, " + std::to_string(late) + " over the bound (target 0)");
     bench.require(checked > 300, "stimulus: too few back-to-back packets at output " + std::to_string(o));
     if (late)
       bench.fail("output " + std::to_string(o) + ": " + std::to_string(late) + " of " + std::to_string(checked) +

@@ -84,7 +84,7 @@ RTR_TEST(throughput, 3000000) {
     for (const Sent& s : bench.sent(o)) words += static_cast<uint64_t>(s.length);
     bench.figure("output " + std::to_string(o) + ": " + percent(static_cast<double>(words) / cycles) + " of its cycles busy");
   }
-  bench.figure("input stalls over " + std::to_string(cycles) + " cycles: " + std::to_string(stalls));
+  bench.figure("input stalls over " + std::to_string(cycles) + " cycles: " + std::to_string(stalls) + " (target 0)");
   if (stalls) bench.fail(std::to_string(stalls) + " input stall cycles under the payload mix");
   bench.finish();
 }
@@ -109,11 +109,11 @@ RTR_TEST(fairness, 3000000) {
   bench.on_edge = nullptr;
   for (int i = 1; i < kInputs; ++i) {
     bench.figure("flood on input 0: input " + std::to_string(i) + " stalled " + std::to_string(bench.stalls(i)) +
-                 " cycles over " + std::to_string(sources[static_cast<size_t>(i)].packets) + " packets");
+                 " cycles over " + std::to_string(sources[static_cast<size_t>(i)].packets) + " packets (target 0)");
     if (bench.stalls(i)) bench.fail("input " + std::to_string(i) + " stalled while input 0 floods");
   }
   bench.figure("worst wait against the service bound " + percent(bench.worst_service_ratio()) + " over " +
-               std::to_string(bench.service_samples()) + " packets");
+               std::to_string(bench.service_samples()) + " packets (target at most 100%)");
   bench.require(bench.service_samples() > 200, "stimulus: too few packets under the service check");
   bench.drain();
   bench.finish();
@@ -155,7 +155,7 @@ RTR_TEST(fairness, 3000000) {
       const double expect = (kInputs == 2 ? small_quanta[i] : quanta[i]) / total;
       const double seen = all ? static_cast<double>(words[static_cast<size_t>(i)]) / all : 0;
       bench.figure("backlogged, output " + std::to_string(o) + ", input " + std::to_string(i) + ": share " +
-                   percent(seen) + ", quantum share " + percent(expect));
+                   percent(seen) + ", quantum share " + percent(expect) + " (target within 5%)");
       if ((seen < expect * 0.95 || seen > expect * 1.05) && unfair.empty())
         unfair = "input " + std::to_string(i) + " got " + percent(seen) + " of output " + std::to_string(o) +
                  ", quantum share " + percent(expect);

@@ -308,8 +308,8 @@ RTR_TEST(upset_rate, 3000000) {
   }
   bench.set_sinks(nullptr);
   bench.finish();
-  bench.figure("upsets every 10,000 cycles: " + std::to_string(singles) + " single errors corrected, " +
-               std::to_string(doubles) + " double errors poisoned");
+  bench.figure("upsets every 10,000 cycles: " + std::to_string(singles) + " single errors, each corrected and counted once, " +
+               std::to_string(doubles) + " double errors, each poisoned (target every one)");
 }
 
 }  // namespace rtrdv
