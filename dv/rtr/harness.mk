@@ -7,10 +7,10 @@ RTR_CXX ?= g++
 RTR_TESTS := reset_values apb_first_cycle refusals counters_irq traffic malformed routing route_timing enable_edges \
   back_to_back latency full_queue full_ring holdoff_single disable_offsets reenable flush_release ring_upsets \
   holdoff_exact ordering_cases poison_holdoff tmr_upsets tmr_held_output upset_rate reset_midtraffic reset_packet_positions wsafe_traffic \
-  wrapper_instructions wrapper_resets throughput fairness
+  wrapper_instructions wrapper_resets throughput fairness flood_share
 # Two outputs: multicast at different rates and behind each other, and a
 # dead output beside a live one
-RTR_TESTS_TWO_OUTPUTS := multicast_rates multicast_upset holdoff_flush writeback_queue
+RTR_TESTS_TWO_OUTPUTS := multicast_rates multicast_upset holdoff_flush writeback_queue flush_beside
 
 RTR_MODEL_SOURCES := dv/rtr/model/rtr_model.cpp dv/rtr/model/rtr_packets.cpp dv/model/wrapper_model.cpp
 RTR_MODEL_HEADERS := $(wildcard dv/rtr/model/*.h) dv/model/wrapper_model.h
