@@ -269,7 +269,7 @@ The router has its own transaction-level model in ``dv/rtr/model/``, written fro
 
 Timing enters the model only where the specification gives a rule in cycles: routes are taken from the table as it stands after the edge of word 0, enable edges, the hold-off count and reset. Around a close or an opening of an output the model allows a packet to be sent or released, and it then checks that every packet is sent or counted in FLUSHED exactly once. Upsets are put into the ring SRAM models and the TMR copies through VPI. A ring word is found by its content (data and check bits), so the tests do not depend on how the rings are allocated.
 
-Each test runs on the default build as ``NAME_rtr`` and on the small build as ``NAME_rtr_small``, except the four that need two outputs (``multicast_rates``, ``multicast_upset``, ``writeback_queue`` and ``holdoff_flush``). ``make rtr-model-selftest`` runs the model's self-test, which is also the top-level test ``rtr_model_selftest``.
+Each test runs on the default build as ``NAME_rtr`` and on the small build as ``NAME_rtr_small``, except the five that need two outputs (``multicast_rates``, ``multicast_upset``, ``writeback_queue``, ``holdoff_flush`` and ``flush_beside``). ``make rtr-model-selftest`` runs the model's self-test, which is also the top-level test ``rtr_model_selftest``.
 
 .. list-table::
    :header-rows: 1
@@ -296,8 +296,8 @@ Each test runs on the default build as ``NAME_rtr`` and on the small build as ``
      - One copy of every TMR register of the core flipped under traffic, some two at a time, and every copy in turn while an output holds a word through a stall (review case P9), each counted once in TMR_FIXES with nothing else changed
    * - ``reset_midtraffic``, ``reset_packet_positions``, ``wsafe_traffic``, ``wrapper_instructions``, ``wrapper_resets``
      - Resets under traffic and at five word positions of an output packet with the next packet whole, W_SAFE under traffic held past the hold-off limit with no flush, every wrapper instruction through the serial port, and ``wrstn`` and ``rst_n`` each alone under traffic, in WS_BYPASS and in W_SAFE
-   * - ``throughput``, ``fairness``
-     - The measured targets below
+   * - ``throughput``, ``fairness``, ``flood_share``, ``flush_beside``
+     - The measured targets below, which each test prints with its target
 
 .. list-table::
    :header-rows: 1
@@ -310,15 +310,21 @@ Each test runs on the default build as ``NAME_rtr`` and on the small build as ``
      - ``back_to_back_rtr`` and ``back_to_back_rtr_small``
    * - First word within 10 cycles of the last input word at an idle output
      - ``latency_rtr`` and ``latency_rtr_small``
-   * - While input 0 floods both outputs with 256-word packets, no stall on the other inputs and no wait past the service bound, and each backlogged input's quantum share of each output within 5%
+   * - While input 0 floods both outputs with 256-word packets, no stall and no wait past the service bound on the other inputs, which offer a 64-word packet every 320 cycles, below their quantum share
+     - ``fairness_rtr`` and ``fairness_rtr_small``
+   * - The same with the other inputs at exactly their quantum share, in 64-word packets and then in even lengths of 4 to 256 words (128 in the small build)
+     - ``flood_share_rtr`` and ``flood_share_rtr_small``
+   * - Each backlogged input gets its quantum share of each output within 5%, with quanta of 256 to 1,024 words and packets that leave part of each quantum over
      - ``fairness_rtr`` and ``fairness_rtr_small``
    * - Every single error corrected and every double error poisoned with upsets every 10,000 cycles
      - ``upset_rate_rtr`` and ``upset_rate_rtr_small``
+   * - A flushed output gives a full queue its room back within 37 cycles of the hold-off limit (16 to mark, 16 to release, 4 to show at ``rin_tready`` and the accepting edge), while the other output's rate under multicast traffic stays within 5% of a run without the stall
+     - ``flush_beside_rtr``, with the bound alone in ``flush_release_rtr`` and ``flush_release_rtr_small`` and the rate alone in ``holdoff_flush_rtr``
 
 Payload system test
 -------------------
 
-``tb_system`` connects the three blocks as they sit in the payload. The detector's downlink (small build) drives router input 0, the compressor's packet output drives input 1, and the testbench drives inputs 2 and 3 with packets of its own. The router is the default build, and every wrapper is in WS_BYPASS. The detector runs 16x16 frames on channel 0 and the compressor takes flat, ramp, low-noise and full-range tiles on all four channels, so its packets run from 7 to 104 words.
+``tb_system`` connects the three blocks as they sit in the payload. The detector's downlink (small build) drives router input 0, the compressor's packet output drives input 1, and the testbench drives inputs 2 and 3 with packets of its own. The router is the default build, and every wrapper is in WS_BYPASS. The bound checkers of all three blocks are compiled in, as in their own tests, so an assertion anywhere fails the run. The detector runs 16x16 frames on channel 0 and the compressor takes flat, ramp, low-noise and full-range tiles on all four channels, so its packets run from 7 to 104 words.
 
 The testbench records every word that a router input accepts and passes it through a model of the router's input checks and route table, written from the router's part of the interface specification. Each output must carry, per input, exactly the packets routed to it in the order in which they ended at the input, with every word, start flag and ``tlast`` unchanged and the poison bit low. Nothing else may appear, and a stalled word must hold. Both outputs get random backpressure in phases, with stalls of up to 1,500 cycles that fill the queues, so admission holds the sources back. At the end the router's input, drop and output counters, STATUS and the error causes are read back and compared with the model, and the detector's and the compressor's own packet counts with what the router accepted.
 
