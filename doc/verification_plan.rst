@@ -265,7 +265,7 @@ The compressor has a reference model of its own in ``dv/cmp/model/``, written fr
 Downlink packet router
 ----------------------
 
-The router has its own transaction-level model in ``dv/rtr/model/``, written from its part of the interface specification without reading the RTL, and a harness in ``dv/rtr/harness/`` around the Verilated ``mlg_rtr_top`` in its wrapper. The harness drives every input with packets and every output with backpressure, and hands the model the words that each input actually accepted. The model applies the input checks, the route table and admission, and keeps each input's queued packets. Every packet that leaves an output is compared with the model bit for bit, start, last and poison flags included, in order per input and output. The order between inputs is left to the deficit round robin, so the harness checks each packet's wait against the specification's service bound instead. At the end of every test each register and counter is read and compared with the model.
+The router has its own transaction-level model in ``dv/rtr/model/``, written from its part of the interface specification without reading the RTL, and a harness in ``dv/rtr/harness/`` around the Verilated ``mlg_rtr_top`` in its wrapper. The harness drives every input with packets and every output with backpressure, and hands the model the words that each input actually accepted. The model applies the input checks, the route table and admission, and keeps each input's queued packets. Every packet that leaves an output is compared with the model bit for bit, start, last and poison flags included, in order per input and output. The order between inputs is left to the deficit round robin, so the harness checks each packet's wait against the specification's service bound instead, plus the 10 cycles of the first-word latency. The wait is counted from the later of the packet's last input word and the end of its input's previous packet at that output. Because the output chooses a packet while the one before it is sent, a turn can end up to one packet earlier than that, so the check is looser than the bound by up to a packet. At the end of every test each register and counter is read and compared with the model.
 
 Timing enters the model only where the specification gives a rule in cycles: routes are taken from the table as it stands after the edge of word 0, enable edges, the hold-off count and reset. Around a close or an opening of an output the model allows a packet to be sent or released, and it then checks that every packet is sent or counted in FLUSHED exactly once. Upsets are put into the ring SRAM models and the TMR copies through VPI. A ring word is found by its content (data and check bits), so the tests do not depend on how the rings are allocated.
 
