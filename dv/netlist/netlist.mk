@@ -1,7 +1,8 @@
 # Checks of the synthesized netlist, outside CI. Both take the netlist that
 # make synth wrote for SYNTH_TOP and SYNTH_BUILD, and fail if it is missing
-# or older than the RTL. The detector's top is the default, and the
-# compressor is checked with SYNTH_TOP=mlg_cmp_top SYNTH_BUILD=cmp.
+# or older than the RTL. The detector's top is the default, the compressor
+# is checked with SYNTH_TOP=mlg_cmp_top SYNTH_BUILD=cmp and the router with
+# SYNTH_TOP=mlg_rtr_top SYNTH_BUILD=rtr (or rtr_small).
 #
 # make netlist-tmr: every triplicated register of the RTL keeps three
 #   flip-flops per bit in the netlist.
@@ -9,7 +10,9 @@
 #   outputs known and outvotes and counts an upset TMR copy. The detector
 #   matches the reference model's register reads, packets and AXI window
 #   data on every channel, the compressor its register reads, interrupts,
-#   packets and raw-pixel CRCs for tiles of several kinds of content.
+#   packets and raw-pixel CRCs for tiles of several kinds of content, and
+#   the router its register reads, interrupts and every word of the packets
+#   of every input at every output, multicast included.
 
 NETLIST_DIR := $(BUILD_DIR)/netlist
 NETLIST_FILE = $(SYNTH_DIR)/$(SYNTH_NAME).v
@@ -21,6 +24,8 @@ NETLIST_BANK_DEPTH = $(shell sed -n 's/^-GBANK_DEPTH=//p' $(NETLIST_BUILD_FILE))
 NETLIST_DEFINES = MLG_CHANNELS=$(NETLIST_CHANNELS) $(if $(filter mlg_top,$(SYNTH_TOP)),MLG_NETLIST_WRAPPED)
 NETLIST_EXPECT := $(NETLIST_DIR)/expect
 NETLIST_CMP_EXPECT := $(NETLIST_DIR)/cmp_expect
+NETLIST_RTR_EXPECT := $(NETLIST_DIR)/rtr_expect
+NETLIST_RTR_BUILD = $(foreach name,INPUTS OUTPUTS RING_ADDR_W,$(shell sed -n 's/^-GRTR_$(name)=//p' $(NETLIST_BUILD_FILE)))
 
 # Testbench, expected values and plusargs of each top
 ifeq ($(SYNTH_TOP),mlg_cmp_top)
@@ -29,6 +34,14 @@ NETLIST_SIM_EXPECT = $(NETLIST_CMP_EXPECT)
 NETLIST_SIM_EXPECT_ARGS = --out $(NETLIST_OUT)
 NETLIST_SIM_DEFINES =
 NETLIST_SIM_ARGS = +script=$(NETLIST_OUT)/script.hex +beats=$(NETLIST_OUT)/beats.hex \
+	+packets=$(NETLIST_OUT)/packets.hex +index=$(NETLIST_OUT)/index.hex
+else ifeq ($(SYNTH_TOP),mlg_rtr_top)
+NETLIST_BENCH := tb_rtr_netlist
+NETLIST_SIM_EXPECT = $(NETLIST_RTR_EXPECT)
+NETLIST_SIM_EXPECT_ARGS = --inputs $(word 1,$(NETLIST_RTR_BUILD)) --outputs $(word 2,$(NETLIST_RTR_BUILD)) \
+	--ring-addr-w $(word 3,$(NETLIST_RTR_BUILD)) --out $(NETLIST_OUT)
+NETLIST_SIM_DEFINES = MLG_RTR_INPUTS=$(word 1,$(NETLIST_RTR_BUILD)) MLG_RTR_OUTPUTS=$(word 2,$(NETLIST_RTR_BUILD))
+NETLIST_SIM_ARGS = +script=$(NETLIST_OUT)/script.hex +words=$(NETLIST_OUT)/words.hex \
 	+packets=$(NETLIST_OUT)/packets.hex +index=$(NETLIST_OUT)/index.hex
 else
 NETLIST_BENCH := tb_netlist
@@ -65,8 +78,13 @@ $(NETLIST_CMP_EXPECT): $(CMP_MODEL_SOURCES) $(CMP_MODEL_HEADERS) dv/netlist/cmp_
 	@mkdir -p $(@D)
 	$(HARNESS_CXX) -std=c++17 -O2 -Wall -Wextra -Idv/cmp/model -Idv/model -o $@ $(CMP_MODEL_SOURCES) dv/netlist/cmp_expect.cpp
 
+# The router's model sources come from dv/rtr/harness.mk
+$(NETLIST_RTR_EXPECT): $(RTR_MODEL_SOURCES) $(RTR_MODEL_HEADERS) dv/netlist/rtr_expect.cpp
+	@mkdir -p $(@D)
+	$(HARNESS_CXX) -std=c++17 -O2 -Wall -Wextra -Idv/rtr/model -Idv/model -o $@ $(RTR_MODEL_SOURCES) dv/netlist/rtr_expect.cpp
+
 netlist-sim: netlist-fresh $(NETLIST_SIM_EXPECT)
-	@case "$(SYNTH_TOP)" in mlg_top|mlg_core|mlg_cmp_top) ;; *) echo "FAIL netlist-sim: no testbench for $(SYNTH_TOP)"; exit 1;; esac
+	@case "$(SYNTH_TOP)" in mlg_top|mlg_core|mlg_cmp_top|mlg_rtr_top) ;; *) echo "FAIL netlist-sim: no testbench for $(SYNTH_TOP)"; exit 1;; esac
 	@mkdir -p $(NETLIST_OUT)
 	@$(NETLIST_SIM_EXPECT) $(NETLIST_SIM_EXPECT_ARGS)
 	@log=$(NETLIST_OUT)/sim.log; \
