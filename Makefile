@@ -166,8 +166,8 @@ synth:
 # when every step does. mlg_top is laid out whole, by default in the small
 # build, which takes about a quarter of the time of the default build. The
 # compressor is laid out with PNR_BUILD=cmp PNR_BLOCKS=mlg_cmp_top and the
-# router with PNR_BUILD=rtr_small PNR_BLOCKS=mlg_rtr_top. It does not run in
-# CI.
+# router with PNR_BUILD=rtr PNR_BLOCKS=mlg_rtr_top (or PNR_BUILD=rtr_small).
+# It does not run in CI.
 
 PNR_BUILD ?= small
 PNR_DIR = $(BUILD_DIR)/pnr/$(PNR_BUILD)
