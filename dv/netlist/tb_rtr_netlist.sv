@@ -109,8 +109,8 @@ module tb;
   // Control outputs, checked at every falling edge from the second cycle of
   // reset: never X, handshakes and interrupts low in reset, and every
   // rin_tready high once the core has left reset with its inputs disabled.
-  wire [IN+OUT+3:0] handshakes = {rin_tready, rout_tvalid, apb_pready, irq_error, irq_event};
-  wire [IN+4*OUT+5:0] control = {handshakes, rout_tuser, rout_tlast, apb_pslverr, wso};
+  wire [IN+OUT+2:0] handshakes = {rin_tready, rout_tvalid, apb_pready, irq_error, irq_event};
+  wire [IN+4*OUT+4:0] control = {handshakes, rout_tuser, rout_tlast, apb_pslverr, wso};
   int x_reports = 0;
 
   always @(negedge clk) begin
