@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before any RTL was written, by reviewers who saw only the requirements and the plan. They worked concrete cases through it and reported the faults they could show. A second review of the plan followed (cases S1 to S5), and a third reviewed the later changes to it: the limit of frames in flight, aging across disable and enable, and the test wrapper as specified (cases V1 to V7). A fourth reviewed the rules of the slot table register and the fixes of V6 and V7 (cases W1 to W8), a fifth the plan of the binarized convolutional encoder that replaced the projections (cases E1 to E6), and a sixth the plan of the lossless tile compressor (cases C1 to C8, the first of which also holds for the detector's downlink). Every finding of the first two reviews was accepted and the specification carries the fix. For the later ones, the fix column says what was done or why nothing was. The last column names the test or run that covers the case, or says that it is still planned. Planned tests are also listed in the known issues.
+The architecture was reviewed before any RTL was written, by reviewers who saw only the requirements and the plan. They worked concrete cases through it and reported the faults they could show. A second review of the plan followed (cases S1 to S5), and a third reviewed the later changes to it: the limit of frames in flight, aging across disable and enable, and the test wrapper as specified (cases V1 to V7). A fourth reviewed the rules of the slot table register and the fixes of V6 and V7 (cases W1 to W8), a fifth the plan of the binarized convolutional encoder that replaced the projections (cases E1 to E6), a sixth the plan of the lossless tile compressor (cases C1 to C8, the first of which also holds for the detector's downlink), and a seventh the plan of the downlink packet router (cases P1 to P9). One reviewer worked the router's ordinary operation, limits, errors, mode changes and budgets through that plan, and recomputed the port A write budget, the 10-cycle latency, the ring size at full rate, the macro split and the service bound in words, which all held. Every finding of the first two reviews was accepted and the specification carries the fix. For the later ones, the fix column says what was done or why nothing was. The last column names the test or run that covers the case, or says that it is still planned. Planned tests are also listed in the known issues.
 
 .. list-table::
    :header-rows: 1
@@ -252,3 +252,48 @@ The architecture was reviewed before any RTL was written, by reviewers who saw o
      - Minor
      - A tile whose last beat was accepted before the edge that clears ENABLE, or at it, is sent. Beats discarded after setting ENABLE again, before the next descriptor, are not counted as malformed.
      - ``disable_cut_cmp`` (ENABLE cleared at every cycle from a tile's last beat to its first packet word, and set again in mid-tile), ``tb_cmp_ingest``.
+   * - P1
+     - Input 0 accepts the last word of packet P, bound for output 1, at cycle 0, and output 1 is disabled at cycle 1. The sweep runs at once, but P's entry is written only at cycle 3, so its done bit for output 1 is never set. P stays at the head of the queue, and 16 packets later ``rin_tready[0]`` stays low for good, which also cuts input 0's traffic to output 0. A hold-off flush left the same hole for every multicast packet that ended after it.
+     - Serious
+     - An output is closed while it is disabled or flushing, and closed is a level. Every entry written while the output is closed gets its done bit at once, and the entries already valid are swept. A flushing output stays closed until its presented word is accepted.
+     - ``disable_offsets`` (output 1 disabled at every offset from -4 to +4 cycles around a packet's last word), ``holdoff_flush`` (output 1 stuck for 20,000 cycles under multicast traffic, every waiting packet released, no input stall, output 0 within 5% of its rate), ``flush_release``, the router ordering models (``make model``) and their counterexamples replayed by ``ordering_cases``, ``mlg_rtr_queue_bound`` proof (release and close-sweep bounds), ``tb_rtr_example``. ``ordering_cases`` fails on the default build today (see the known issues).
+   * - P2
+     - With 15 entries valid, a 2-word packet A is admitted at cycle 0 and ends at cycle 1. B's first word at cycle 2 still sees a free entry, because A's entry is written only at cycle 4. B then ends with no entry, and is lost, overwrites the head or stalls its input inside a packet.
+     - Serious
+     - A packet reserves its queue entry at its first word, together with its ring words, and a drop gives both back.
+     - ``full_queue`` (this sequence, B sees ``rin_tready`` low), the queue checker's ``a_places`` (valid and reserved entries never exceed 16), ``mlg_rtr_queue_bound`` proof, and the pipeline model's counterexample for this rule replayed by ``ordering_cases``.
+   * - P3
+     - Entry 3 sends APID 0x123 from input 0 only, and input 2's default route is output 1. A failing input 2 sends APID 0x123. No entry permits it, so it falls through to the default route and reaches the recorder under the detector's APID.
+     - Serious
+     - When the lowest matching valid entry does not permit the input, the packet is dropped and counted as UNPERMITTED. The default route serves only APIDs that no valid entry matches.
+     - ``routing`` (this case), ``traffic``, ``tb_rtr_input``, and the system test's entry 4.
+   * - P4
+     - The last ring read of an odd-length packet brings one word, so back-to-back 5-word packets take 6 cycles each, one more than the budget.
+     - Minor
+     - The budget is L + (L mod 2) cycles per packet, and the service bound in cycles counts the idle cycle.
+     - ``back_to_back`` (packets of 4 to 40 words, odd and even, each within its figure), ``fairness`` (waits against the service bound in cycles).
+   * - P5
+     - In the small build a 64-word ring holds 128 packet words, so a packet of MAX_WORDS = 256 is never admitted and ``rin_tready`` stays low. The PDK also has no 64x8 two-port macro.
+     - Minor
+     - The legal ring depths are 256 and 512 ring words, built from 256x32 and 256x8 or 512x32 and 512x8 macros. MAX_WORDS is capped at 256 and at half the ring, resets to the cap, and a larger write is refused.
+     - ``refusals`` (writes above the cap refused), ``tb_rtr_host``, ``full_ring`` on both builds.
+   * - P6
+     - With QUANTUM = MAX_WORDS = 64, a disabled input's MAX_WORDS written to 256 was accepted. A turn could then send no packet, which breaks the service bound.
+     - Minor
+     - MAX_WORDS can be written only while its input is disabled and its queue empty, and never above any of the input's quanta.
+     - ``refusals`` (this sequence refused with PSLVERR), ``tb_rtr_host``.
+   * - P7
+     - Output 0 finds a single error in word X at cycle t, and the write-back lands at t + 3, when output 1, behind on the same multicast packet, reads X. The macro's read result is undefined, and the error may be counted twice.
+     - Minor
+     - No write-back goes to the address that port B reads in the same cycle, and every read is compared with the pending and just landed write-back addresses.
+     - ``multicast_upset`` (output 1 from 0 to 4 cycles behind, counted once), ``writeback_queue``, the walk checker's ``a_write_back_not_read``.
+   * - P8
+     - A double error in a waiting packet is never written back, so every pass of the walk counted it again during a long hold-off.
+     - Minor
+     - Each entry has a poisoned flag, set by the first reader or walk that finds the error, and UNCORRECTABLE advances only when the flag is set.
+     - ``poison_holdoff`` (one double error through a hold of 10,000 cycles, counted once), ``ring_upsets``.
+   * - P9
+     - The output register can hold one word for the whole hold-off, and an upset there changes a presented word, which breaks AXI4-Stream and sends a wrong word without poison. An upset in a buffer pointer drops or repeats a word.
+     - Minor
+     - The output register is TMR with the vote at the port, the buffer keeps the ring's check bits, and its pointers are TMR.
+     - ``tmr_held_output`` (every TMR copy flipped in turn while an output holds a word, the port unchanged and each fix counted), ``tmr_upsets``, ``mlg_rtr_output_hold`` proof.
