@@ -693,3 +693,120 @@ Host
 ~~~~
 
 ``mlg_rtr_host_regs`` holds the configuration and route table in TMR registers, and checks a MAX_WORDS or QUANTUM write against the stored fields and the queue state at the edge that ends the setup phase. ``mlg_rtr_host`` registers the read word, PREADY and PSLVERR at the same edge, as in the other two blocks, and keeps the 32-bit counters, whose increments are registered first, the TMR fix sum of every unit and the interrupt causes.
+
+Example
+~~~~~~~
+
+The table below is taken from the trace that ``tb_rtr_example`` prints. That testbench runs ``mlg_rtr_core`` of the default build, sets up three route entries by APB (APID 0x0A5 from input 0 to output 0, APIDs 0x340 to 0x343 from input 1 to both outputs, APIDs 0x200 to 0x2FF from input 2 to output 1), writes 16 to HOLDOFF1 and enables the flush event. Output 0 is always ready, and output 1's ``rout_tready`` is held low until the flush shows at ``irq_event``. In cycle 0 every input takes the first word of a packet: A (4 words) on input 0, the multicast packet B (6 words) on input 1 and C (4 words) on input 2. A row gives what the ports and the queues show during that cycle, so a word listed there is accepted at the edge that ends the cycle. A0 is word 0 of packet A, A3 its word 3, and so on.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Inputs
+     - Valid entries, inputs 0, 1, 2
+     - Output 0
+     - Output 1
+     - Queues and flush
+   * - 0
+     - A0, B0, C0
+     - 0, 0, 0
+     -
+     -
+     -
+   * - 3
+     - A3 and C3 (last)
+     - 0, 0, 0
+     -
+     -
+     -
+   * - 5
+     - B5 (last)
+     - 0, 0, 0
+     -
+     -
+     -
+   * - 6
+     -
+     - 1, 0, 1
+     -
+     -
+     -
+   * - 8
+     -
+     - 1, 1, 1
+     -
+     -
+     -
+   * - 12
+     -
+     - 1, 1, 1
+     - A0 presented and accepted
+     -
+     -
+   * - 13
+     -
+     - 1, 1, 1
+     -
+     - C0 presented, not accepted
+     -
+   * - 15
+     -
+     - 1, 1, 1
+     - A3 (last)
+     - C0 held
+     -
+   * - 16
+     -
+     - 1, 1, 1
+     - B0
+     - C0 held
+     -
+   * - 17
+     -
+     - 1, 1, 1
+     -
+     - C0 held
+     - A released
+   * - 21
+     -
+     - 0, 1, 1
+     - B5 (last)
+     - C0 held
+     -
+   * - 28
+     -
+     - 0, 1, 1
+     -
+     - C0 held, 16th stalled edge
+     - Output 1 flushes
+   * - 30
+     -
+     - 0, 1, 1
+     -
+     - C0 held
+     - ``irq_event`` high
+   * - 31
+     -
+     - 0, 1, 1
+     -
+     - C0 held
+     - C released
+   * - 32
+     -
+     - 0, 1, 0
+     -
+     - C0 held
+     - B released
+   * - 34
+     -
+     - 0, 0, 0
+     -
+     - C0 accepted
+     -
+
+The entries of A and C are written at the edge that ends cycle 5, two cycles after their last words, and B's follows two cycles after its own. Both outputs are idle when the packets arrive, so A0 is presented 8 cycles and C0 9 cycles after the edge that accepted the packet's last input word, within the 10 cycles that the specification allows. Output 0 sends A and then B with no gap between them. A's entry leaves its queue in cycle 17, once output 0 has accepted its last word, because A has no other destination.
+
+Output 1 presents C0 in cycle 13 and stalls. At the edge that ends cycle 28 its hold-off count reaches 16 and the output flushes. C, which it had begun to send, and B, which it had not yet started, are both given up for output 1. B had left output 0 in cycle 21 but waited in its queue for output 1, so its entry leaves only after the flush, one cycle after C's. Note that C0 stays on the port, unchanged, until the testbench raises ``rout_tready`` in cycle 34. The receiver then sees C0 without a last word and drops it at the next start flag.
+
+At the end the testbench reads the counters back. PACKETS_OUT0 is 2 and WORDS_OUT0 10, PACKETS_OUT1 is 0, WORDS_OUT1 is 1 (the held C0), FLUSHED1 is 2 and FLUSHES1 is 1, and STATUS shows every input empty and both outputs open. The testbench checks every packet at an output word by word against what its input sent, the latency at an idle output, and these counters against what it saw at the ports.
