@@ -3,6 +3,17 @@ Known issues
 
 This is the one list of what does not work yet, what was not run, and the targets that are not met or not yet measured. Tests that fail today are also listed in ``dv/tests/known_failures.txt`` with the same reason, so that they run in ``make test`` without failing it.
 
+Failing tests
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Status
+   * - ``ordering_cases_rtr``
+     - Fails on the default build. The bound checker ``a_release_bound`` of ``mlg_rtr_props_chk`` fires for entry 3 of input 0's queue at cycle 5196. ``ordering_cases_rtr_small`` passes. It is not yet known whether the checker or the queue is wrong.
+
 Layout and sign-off
 -------------------
 
@@ -14,9 +25,11 @@ Layout and sign-off
    * - Layout
      - ``mlg_top`` is laid out whole in both builds, and ``mlg_cmp_top`` whole in its own. The small build and the compressor meet the layout criteria of ``make pnr``. Not run: DRC with the IHP KLayout deck, LVS, and a check that every SRAM supply pin reaches the power grid. The equivalence proof of the routed netlist treats registers as free and does not check the crossings between ``wrck`` and ``clk``, so it says nothing about the TMR copies or the synchronizers.
    * - Default build misses 96 MHz
-     - The layout of the default build misses the slow corner by 0.113 ns at two endpoints, on a path inside the encoder front end of channel 0 into ``cv1_row_sum_s2`` of conv1, whose last net needs a slew buffer of 0.84 ns (``make pnr PNR_BUILD=default``: 402,094 cells, 52 SRAM macros, every net routed, 0 router DRC violations, fast-corner setup +4.455 ns, hold +0.156 ns and +0.070 ns). This is the layout after the APB port took every refusal in the setup phase from flip-flops, which removed the path into ``apb_pslverr`` that the three layouts before it missed on (by 0.670 ns, 0.041 ns and 0.400 ns, the last with the pending store in macros). After those attempts the miss is listed here rather than chased further. The fix is to split the conv1 row sum over one more stage. The equivalence proof of the routed default netlist did not run, because the layout check stops first.
+     - The second layout attempt at the default build misses the slow corner by 0.193 ns at 8 endpoints (``make pnr PNR_BUILD=default``: 428,848 cells, 52 SRAM macros, every net routed, 0 router DRC violations, fast-corner setup +4.269 ns, hold +0.031 ns slow and +0.004 ns fast). The worst path runs from ``apb_paddr[0]`` to ``u_host.u_regs.hst_prdata_r[5]`` and carries about 2.4 ns of delay cells that hold repair inserted, because the input minimum delay of 0.05 of the period is smaller than the clock insertion delay at the capturing flip-flops. The first attempt, on the earlier RTL, missed by 0.113 ns at two endpoints into ``cv1_row_sum_s2`` of conv1, which the RTL now fixes. No third attempt was made, and neither a larger input minimum delay nor a change of the address path was tried. The equivalence proof of the routed default netlist did not run, because the timing check stops first.
    * - Timing margin
-     - Synthesis of the default build leaves +0.053 ns on its layout estimate, on a path inside the hasher (``hsh_full_r`` into the accumulator of channel 3, 42 levels), and the netlist before repair is 3.4 ns short. Runs of synthesis on states between this one and release 1.0 gave -0.011 ns to +0.069 ns on the same kind of path, so it sits at the limit and moves with unrelated changes of the netlist. These paths, the conv1 row sum above and the compressor's paths below were not re-pipelined, so several paths of the default build have less than 0.3 ns of slack. The compressor's synthesis leaves +0.02 ns on the layout estimate and is 0.63 ns short before repair, on paths in the former (the option register into ``frm_pos_q``, and ``frm_pos_q`` into ``frm_seq_len_q``), while its layout meets 96 MHz with +3.08 ns. Fast-corner hold slack ends at +0.07 ns in the default build, below the 0.2 ns margin that hold repair aims at.
+     - Synthesis of the default build leaves +0.012 ns on its layout estimate, on a token bucket path of 51 levels, and the netlist before repair is 4.031 ns short. The small build leaves +0.011 ns. A trial with 0.3 ns of extra clock uncertainty met with +0.044 ns, so in that trial every path of the default build had at least 0.344 ns at the real clock on the synthesis estimate. The compressor's former leaves +0.092 ns on its own paths (+0.710 ns before repair). Synthesis trades slack for area there and does not reach +0.3 ns, but with 0.3 ns of extra uncertainty the former is no longer the limiting path. Fast-corner hold slack ends at +0.004 ns in the default build's layout, below the 0.2 ns margin that hold repair aims at.
+   * - Router sign-off
+     - Synthesis of the small build (``make synth SYNTH_TOP=mlg_rtr_top SYNTH_BUILD=rtr_small SYNTH_SDC=syn/mlg_rtr_top.sdc``) leaves +0.202 ns on its layout estimate, on a path inside input 0's ingest. The default build was synthesized only on earlier RTL, with +0.055 ns at its worst path in the scheduler and output. **To be filled by the lead from the sign-off runs:** synthesis of the default build on this RTL, and the router's layout (``make pnr PNR_BUILD=rtr_small PNR_BLOCKS=mlg_rtr_top``) with its equivalence proof.
 
 Checks not run or not complete
 ------------------------------
@@ -109,3 +122,5 @@ Weaknesses found by review and tests
      - ``bash .ci/run`` runs ``make check-tools`` and then ``make lint elab formal mutants coverage test``, whose goals share one schedule on all cores, with every harness test run once on the instrumented build for both ``make test`` and ``make coverage``. A clean run of it in a fresh clone of this state, with the detector and the compressor, took 1,283 s (21 minutes) on eight cores while a layout and a synthesis run shared the machine for part of the time. The longest chain is the instrumented default harness build followed by ``scrub_pass_time_default``. A run on two cores was not measured.
    * - Long top-level test
      - ``sequence_wrap_small`` runs 4,207,988 cycles to reach the wrap of the 14-bit sequence count, which is close to the least that the specification allows, because it already sends the smallest frame at one pixel per cycle with no idle time between frames and a token bucket that drops nothing, and the small build has one channel. It takes 359 CPU seconds on the instrumented small build, against 524 s on the same machine before the checker of the encoder's pooled maps kept its word flags in packed vectors, so it stays well under the 900 s limit of a harness run only on a machine that is not overloaded.
+   * - Router ingest stage registers
+     - The ingest holds each accepted word in plain stage registers (``ing_data_s1``, and ``ing_pair_low_r`` for the even word of a pair) before the pair gets its check bits, which takes one or two cycles at full rate and longer while the source pauses inside a packet. These registers are neither TMR nor covered by SECDED, so an upset there is written to the ring with matching check bits, and the packet leaves with a wrong word and no poison bit. An upset of a header field in ``ing_data_s1`` can also change the packet's length check or route. The compressor's packer has the same kind of window.
