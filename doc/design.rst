@@ -807,6 +807,6 @@ The table below is taken from the trace that ``tb_rtr_example`` prints. That tes
 
 The entries of A and C are written at the edge that ends cycle 5, two cycles after their last words, and B's follows two cycles after its own. Both outputs are idle when the packets arrive, so A0 is presented 8 cycles and C0 9 cycles after the edge that accepted the packet's last input word, within the 10 cycles that the specification allows. Output 0 sends A and then B with no gap between them. A's entry leaves its queue in cycle 17, once output 0 has accepted its last word, because A has no other destination.
 
-Output 1 presents C0 in cycle 13 and stalls. At the edge that ends cycle 28 its hold-off count reaches 16 and the output flushes. C, which it had begun to send, and B, which it had not yet started, are both given up for output 1. B had left output 0 in cycle 21 but waited in its queue for output 1, so its entry leaves only after the flush, one cycle after C's. Note that C0 stays on the port, unchanged, until the testbench raises ``rout_tready`` in cycle 34. The receiver then sees C0 without a last word and drops it at the next start flag.
+Output 1 presents C0 in cycle 13 and stalls. At the edge that ends cycle 28 its hold-off count reaches 16 and the output flushes. C, which it had begun to send, and B, of which it had presented nothing, are both given up for output 1. B had left output 0 in cycle 21 but waited in its queue for output 1, so its entry leaves only after the flush, one cycle after C's. Note that C0 stays on the port, unchanged, until the testbench raises ``rout_tready`` in cycle 34. The receiver then sees C0 without a last word and drops it at the next start flag.
 
 At the end the testbench reads the counters back. PACKETS_OUT0 is 2 and WORDS_OUT0 10, PACKETS_OUT1 is 0, WORDS_OUT1 is 1 (the held C0), FLUSHED1 is 2 and FLUSHES1 is 1, and STATUS shows every input empty and both outputs open. The testbench checks every packet at an output word by word against what its input sent, the latency at an idle output, and these counters against what it saw at the ports.
