@@ -3,17 +3,6 @@ Known issues
 
 This is the one list of what does not work yet, what was not run, and the targets that are not met or not yet measured. Tests that fail today are also listed in ``dv/tests/known_failures.txt`` with the same reason, so that they run in ``make test`` without failing it.
 
-Failing tests
--------------
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Status
-   * - ``ordering_cases_rtr``
-     - Fails on the default build. The bound checker ``a_release_bound`` of ``mlg_rtr_props_chk`` fires for entry 3 of input 0's queue at cycle 5196. ``ordering_cases_rtr_small`` passes. It is not yet known whether the checker or the queue is wrong.
-
 Layout and sign-off
 -------------------
 
