@@ -18,7 +18,7 @@ Layout and sign-off
    * - Timing margin
      - Synthesis of the default build leaves +0.012 ns on its layout estimate, on a token bucket path of 51 levels, and the netlist before repair is 4.031 ns short. The small build leaves +0.011 ns. A trial with 0.3 ns of extra clock uncertainty met with +0.044 ns, so in that trial every path of the default build had at least 0.344 ns at the real clock on the synthesis estimate. The compressor's former leaves +0.092 ns on its own paths (+0.710 ns before repair). Synthesis trades slack for area there and does not reach +0.3 ns, but with 0.3 ns of extra uncertainty the former is no longer the limiting path. Fast-corner hold slack ends at +0.004 ns in the default build's layout, below the 0.2 ns margin that hold repair aims at.
    * - Router sign-off
-     - Synthesis of the small build (``make synth SYNTH_TOP=mlg_rtr_top SYNTH_BUILD=rtr_small SYNTH_SDC=syn/mlg_rtr_top.sdc``) leaves +0.202 ns on its layout estimate, on a path inside input 0's ingest. The default build was synthesized only on earlier RTL, with +0.055 ns at its worst path in the scheduler and output. **To be filled by the lead from the sign-off runs:** synthesis of the default build on this RTL, and the router's layout (``make pnr PNR_BUILD=rtr_small PNR_BLOCKS=mlg_rtr_top``) with its equivalence proof.
+     - Both router builds are laid out whole and meet the layout criteria of ``make pnr``, with the routed netlists proved equal to the RTL. As for the other blocks, DRC with the IHP KLayout deck and LVS were not run. Synthesis of the default build leaves +0.017 ns on its layout estimate, from an output's write-back enable into a walk's slot data (25 levels), and the netlist before repair is 0.053 ns short, so that path sits at the limit as the detector's do. The small build leaves +0.202 ns. Fast-corner hold slack of the default build's layout ends at +0.039 ns, below the 0.2 ns margin that hold repair aims at.
 
 Checks not run or not complete
 ------------------------------
