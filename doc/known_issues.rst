@@ -18,7 +18,7 @@ Layout and sign-off
    * - Timing margin
      - Synthesis of the default build leaves +0.012 ns on its layout estimate, on a token bucket path of 51 levels, and the netlist before repair is 4.031 ns short. The small build leaves +0.011 ns. A trial with 0.3 ns of extra clock uncertainty met with +0.044 ns, so in that trial every path of the default build had at least 0.344 ns at the real clock on the synthesis estimate. The compressor's former leaves +0.092 ns on its own paths (+0.710 ns before repair). Synthesis trades slack for area there and does not reach +0.3 ns, but with 0.3 ns of extra uncertainty the former is no longer the limiting path. Fast-corner hold slack ends at +0.004 ns in the default build's layout, below the 0.2 ns margin that hold repair aims at.
    * - Router sign-off
-     - Both router builds are laid out whole and meet the layout criteria of ``make pnr``, with the routed netlists proved equal to the RTL. As for the other blocks, DRC with the IHP KLayout deck and LVS were not run. Synthesis of the default build leaves +0.017 ns on its layout estimate, from an output's write-back enable into a walk's slot data (25 levels), and the netlist before repair is 0.053 ns short, so that path sits at the limit as the detector's do. The small build leaves +0.202 ns. Fast-corner hold slack of the default build's layout ends at +0.039 ns, below the 0.2 ns margin that hold repair aims at.
+     - Synthesis leaves +0.373 ns on the layout estimate in the default build, on a path from the reset synchronizer into the host's read data register, and +1.368 ns in the small build. As for the other blocks, DRC with the IHP KLayout deck and LVS are not run. **To be filled by the lead:** the layouts of both router builds on this RTL (``make pnr PNR_BUILD=rtr PNR_BLOCKS=mlg_rtr_top`` and ``PNR_BUILD=rtr_small``), with their hold slack and equivalence proofs.
 
 Checks not run or not complete
 ------------------------------
@@ -111,5 +111,7 @@ Weaknesses found by review and tests
      - ``bash .ci/run`` runs ``make check-tools`` and then ``make lint elab formal mutants coverage test``, whose goals share one schedule on all cores, with every harness test run once on the instrumented build for both ``make test`` and ``make coverage``. A clean run of it in a fresh clone of this state, with the detector and the compressor, took 1,283 s (21 minutes) on eight cores while a layout and a synthesis run shared the machine for part of the time. The longest chain is the instrumented default harness build followed by ``scrub_pass_time_default``. A run on two cores was not measured.
    * - Long top-level test
      - ``sequence_wrap_small`` runs 4,207,988 cycles to reach the wrap of the 14-bit sequence count, which is close to the least that the specification allows, because it already sends the smallest frame at one pixel per cycle with no idle time between frames and a token bucket that drops nothing, and the small build has one channel. It takes 359 CPU seconds on the instrumented small build, against 524 s on the same machine before the checker of the encoder's pooled maps kept its word flags in packed vectors, so it stays well under the 900 s limit of a harness run only on a machine that is not overloaded.
-   * - Router ingest stage registers
-     - The ingest holds each accepted word in plain stage registers (``ing_data_s1``, and ``ing_pair_low_r`` for the even word of a pair) before the pair gets its check bits, which takes one or two cycles at full rate and longer while the source pauses inside a packet. These registers are neither TMR nor covered by SECDED, so an upset there is written to the ring with matching check bits, and the packet leaves with a wrong word and no poison bit. An upset of a header field in ``ing_data_s1`` can also change the packet's length check or route. The compressor's packer has the same kind of window.
+   * - Router header checks
+     - The header fields of words 0 and 1 (version, APID and length) are checked from the ingest's word register in the cycle after the word is accepted, and that register is neither TMR nor corrected. An upset of such a field in that one cycle can drop the packet or send it to the wrong output. The words themselves get their check bits before that register, so an upset there reaches the ring as a correctable single error.
+   * - Small router build at exactly its quantum share
+     - ``flood_share_rtr_small`` fails, and it is listed in ``dv/tests/known_failures.txt``. Beside a flood on input 0, input 1 offers exactly its quantum share (half of the output) in random even lengths of 4 to 128 words, and it is stalled for 22,442 cycles on seed 1, although it never waits past the service bound. With fixed 64-word packets it is not stalled, and the default build passes the same test. The ring is the limit, not the scheduler. Admission keeps ceil(MAX_WORDS / 2) ring words free, so at most 2 x (2^``RTR_RING_ADDR_W`` - ceil(MAX_WORDS / 2)) packet words of an input can wait, which is 256 in the small build and 768 in the default build at the reset MAX_WORDS of 256. A source that waits up to the service bound for its turn can build a larger backlog than that. Software can raise the limit by lowering MAX_WORDS to the source's longest packet (384 words at 128 in the small build). The specification does not state this limit yet.
