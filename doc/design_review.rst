@@ -256,7 +256,7 @@ The architecture was reviewed before any RTL was written, by reviewers who saw o
      - Input 0 accepts the last word of packet P, bound for output 1, at cycle 0, and output 1 is disabled at cycle 1. The sweep runs at once, but P's entry is written only at cycle 3, so its done bit for output 1 is never set. P stays at the head of the queue, and 16 packets later ``rin_tready[0]`` stays low for good, which also cuts input 0's traffic to output 0. A hold-off flush left the same hole for every multicast packet that ended after it.
      - Serious
      - An output is closed while it is disabled or flushing, and closed is a level. Every entry written while the output is closed gets its done bit at once, and the entries already valid are swept. A flushing output stays closed until its presented word is accepted.
-     - ``disable_offsets`` (output 1 disabled at every offset from -4 to +4 cycles around a packet's last word), ``holdoff_flush`` (output 1 stuck for 20,000 cycles under multicast traffic, every waiting packet released, no input stall, output 0 within 5% of its rate), ``flush_release``, the router ordering models (``make model``) and their counterexamples replayed by ``ordering_cases``, ``mlg_rtr_queue_bound`` proof (release and close-sweep bounds), ``tb_rtr_example``.
+     - ``disable_offsets`` (output 1 disabled at every offset from -4 to +4 cycles around a packet's last word), ``holdoff_flush`` (output 1 stuck for 20,000 cycles under multicast traffic, every waiting packet released, no input stall, output 0 within 5% of its rate), ``flush_release`` and ``flush_beside`` (room given back within the flush bound), the router ordering models (``make model``) and their counterexamples replayed by ``ordering_cases``, ``mlg_rtr_queue_bound`` proof (release and close-sweep bounds), ``tb_rtr_example``.
    * - P2
      - With 15 entries valid, a 2-word packet A is admitted at cycle 0 and ends at cycle 1. B's first word at cycle 2 still sees a free entry, because A's entry is written only at cycle 4. B then ends with no entry, and is lost, overwrites the head or stalls its input inside a packet.
      - Serious
