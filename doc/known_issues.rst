@@ -76,8 +76,6 @@ Checks not run or not complete
      - Only a fault inside the coder can make a code longer than 99 words, so the cut is tested in ``tb_cmp_coder`` with the packer driven directly, and proved in ``mlg_cmp_packer_bits`` only up to 3,168 bits.
    * - Compressor wrapper capture
      - ``wrapper_instructions_cmp`` checks what the output cells capture in WS_EXTEST and WS_INTEST_RING only for an APB read of ID. ``tb_cmp_wrapper`` checks the cell order and every instruction around a stand-in core.
-   * - Bound checkers in the system test
-     - ``tb_system`` runs without the bound checkers. With them compiled in, three fail at the edge at which a top's synchronized core reset releases, because they sample their antecedent or ``$past`` value in the last reset cycle while their disable condition is already clear: ``a_ready_when_disabled`` of the router's ingest, ``a_wheel_counts`` of the memory and ``a_disabled_full`` of the token bucket. The checkers need a guard on the past reset before they can run at the top level. Every other checker of the three blocks was quiet in that run.
 
 Weaknesses found by review and tests
 ------------------------------------
