@@ -112,4 +112,4 @@ Weaknesses found by review and tests
    * - Router header checks
      - The header fields of words 0 and 1 (version, APID and length) are checked from the ingest's word register in the cycle after the word is accepted, and that register is neither TMR nor corrected. An upset of such a field in that one cycle can drop the packet or send it to the wrong output. The words themselves get their check bits before that register, so an upset there reaches the ring as a correctable single error.
    * - Small router build at exactly its quantum share
-     - ``flood_share_rtr_small`` fails, and it is listed in ``dv/tests/known_failures.txt``. Beside a flood on input 0, input 1 offers exactly its quantum share (half of the output) in random even lengths of 4 to 128 words, and it is stalled for 22,442 cycles on seed 1, although it never waits past the service bound. With fixed 64-word packets it is not stalled, and the default build passes the same test. The ring is the limit, not the scheduler. Admission keeps ceil(MAX_WORDS / 2) ring words free, so at most 2 x (2^``RTR_RING_ADDR_W`` - ceil(MAX_WORDS / 2)) packet words of an input can wait, which is 256 in the small build and 768 in the default build at the reset MAX_WORDS of 256. A source that waits up to the service bound for its turn can build a larger backlog than that. Software can raise the limit by lowering MAX_WORDS to the source's longest packet (384 words at 128 in the small build). The specification does not state this limit yet.
+     - ``flood_share_rtr_small`` fails, and it is listed in ``dv/tests/known_failures.txt``. Beside a flood on input 0, input 1 offers exactly its quantum share (half of the output) in random even lengths of 4 to 128 words, and it is stalled for 22,442 cycles on seed 1, although no packet waits past the service bound. With fixed 64-word packets it is not stalled, and the default build passes the same test. The limit is the ring, not the scheduler. At the reset MAX_WORDS an input of the small build can hold only 256 packet words waiting (section "Admission, ring and queue" of the interface specification), while a source at half the output that waits up to the service bound for its turn can build a larger backlog. Lowering MAX_WORDS to the source's longest packet raises the limit.
