@@ -23,10 +23,13 @@ enum Op : uint32_t {
   kOpIdle = 7,
   kOpEnd = 8,
   kOpIrq = 9,
+  kOpHold = 10,
 };
 
 constexpr int kUpsetBit = 0;
 constexpr int kPacketsPerInput = 6;
+constexpr int kBurstPackets = rtr::kQueueEntries + 4;
+constexpr uint32_t kHeldCycles = 200;
 // Edges of model time between register writes and after the traffic, so
 // that its windows for closed outputs and releases have passed
 constexpr uint64_t kSettleEdges = 200;
@@ -62,8 +65,11 @@ class Script {
   void irq() { steps_.push_back({kOpIrq, model_.irq_error() ? 1u : 0u, model_.irq_event() ? 1u : 0u, 0}); }
 
   // Packets go to the input drivers in the order given, and the model sees
-  // their words one per edge per input.
-  void packets(const std::vector<std::vector<std::vector<uint32_t>>>& per_input) {
+  // their words one per edge per input. With held_cycles the outputs take
+  // nothing for that long after the packets are handed over, so that a
+  // queue fills and its input is held off.
+  void packets(const std::vector<std::vector<std::vector<uint32_t>>>& per_input, uint32_t held_cycles = 0) {
+    if (held_cycles != 0) steps_.push_back({kOpHold, 1, 0, 0});
     std::vector<std::vector<rtr::Word>> words(per_input.size());
     for (size_t input = 0; input < per_input.size(); ++input)
       for (const auto& packet : per_input[input]) {
@@ -74,6 +80,10 @@ class Script {
         }
         steps_.push_back({kOpPacket, static_cast<uint32_t>(input), first, static_cast<uint32_t>(packet.size())});
       }
+    if (held_cycles != 0) {
+      idle(held_cycles);
+      steps_.push_back({kOpHold, 0, 0, 0});
+    }
     steps_.push_back({kOpWaitInputs, 0, 0, 0});
 
     size_t position = 0;
@@ -295,6 +305,16 @@ int main(int argc, char** argv) {
       traffic[input].push_back(rtr::make_packet(rng, input, static_cast<uint32_t>(serial), apid, length));
     }
   script.packets(traffic);
+
+  // Short packets on input 0 while the outputs are held, more than its
+  // queue has entries
+  std::vector<std::vector<std::vector<uint32_t>>> burst(static_cast<size_t>(inputs));
+  for (int serial = 0; serial < kBurstPackets; ++serial) {
+    const uint16_t apid = static_cast<uint16_t>(kOutputBase[serial % outputs] + serial);
+    burst[0].push_back(rtr::make_packet(rng, 0, static_cast<uint32_t>(kPacketsPerInput + serial), apid,
+                                        2 + serial % 3));
+  }
+  script.packets(burst, kHeldCycles);
 
   // Counters and status after the traffic
   for (int input = 0; input < inputs; ++input)

@@ -38,6 +38,7 @@ module tb;
   localparam int OP_IDLE = 7;
   localparam int OP_END = 8;
   localparam int OP_IRQ = 9;
+  localparam int OP_HOLD = 10;
 
   // Ports
   logic              clk = 1'b0;
@@ -261,8 +262,10 @@ module tb;
     end
   endtask
 
+  bit outputs_held = 0;
+
   always @(negedge clk) begin
-    for (int o = 0; o < OUT; o++) rout_tready[o] = rst_n && !stall(o);
+    for (int o = 0; o < OUT; o++) rout_tready[o] = rst_n && !stall(o) && !outputs_held;
     #1;
     for (int o = 0; o < OUT; o++) begin
       if (held[o] && (rout_tvalid[o] !== 1'b1 || rout_tdata[32*o+:32] !== held_data[o] ||
@@ -456,6 +459,7 @@ module tb;
                  "irq_error %b irq_event %b, model %b %b", irq_error, irq_event, script[pc+1][0], script[pc+2][0]
                  ));
         end
+        OP_HOLD: outputs_held = script[pc+1][0];
         OP_UPSET: upset(script[pc+1]);
         OP_IDLE: repeat (script[pc+1]) @(negedge clk);
         OP_END: done = 1;
@@ -479,6 +483,7 @@ module tb;
     if (packet_total == 0) fail("the script expects no packet");
     if (OUT > 1 && multicast == 0) fail("the script sends no multicast packet");
     if (reads == 0) fail("the script reads no register");
+    if (input_stalls == 0) fail("no input was ever held off");
 
     $display(
         "tb_rtr_netlist: %0d inputs, %0d outputs, %0d steps, %0d register reads, %0d packets in, %0d packets out (%0d multicast), %0d words out, %0d input stalls, %0d cycles, %0d errors",
