@@ -12,7 +12,8 @@
 #   data on every channel, the compressor its register reads, interrupts,
 #   packets and raw-pixel CRCs for tiles of several kinds of content, and
 #   the router its register reads, interrupts and every word of the packets
-#   of every input at every output, multicast included.
+#   of every input at every output, multicast included, with one input held
+#   off by a full queue.
 
 NETLIST_DIR := $(BUILD_DIR)/netlist
 NETLIST_FILE = $(SYNTH_DIR)/$(SYNTH_NAME).v
