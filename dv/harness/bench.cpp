@@ -116,13 +116,21 @@ void Bench::note(const std::string& text) { std::printf("[%llu] %s\n", static_ca
 // Clock
 
 void Bench::advance(uint64_t until) {
-  while (wrck_event_at_ < until) {
+  while (wrck_event_at_ < until && !(wrck_held_ && wrck_phase_ == 0)) {
     context_->timeInc(wrck_event_at_ - time_);
     time_ = wrck_event_at_;
     wrck_event();
   }
   context_->timeInc(until - time_);
   time_ = until;
+}
+
+// A held wrck stops low, after its falling edge
+void Bench::hold_wrapper_clock(bool on) {
+  if (on && (!wrstn_ || !wrapper_->idle() || wrapper_instruction_ != mlg::WrapperInstruction::Bypass))
+    fail("wrck held while the wrapper is in reset, busy or out of WS_BYPASS");
+  if (!on && wrck_held_) wrck_event_at_ = std::max(wrck_event_at_, time_ + 1);
+  wrck_held_ = on;
 }
 
 void Bench::wrck_event() {
@@ -597,6 +605,7 @@ void Bench::reset(int low_cycles) {
 // Test wrapper
 
 void Bench::wrapper_wait(uint64_t timeout_wrck) {
+  if (wrck_held_) fail("wrapper operations wait while wrck is held");
   const uint64_t start = wrapper_->wrck_cycles();
   while (!wrapper_->idle() || wrck_phase_ != 0) {
     if (wrapper_->wrck_cycles() > start + timeout_wrck) fail("wrapper operations did not finish");
@@ -634,6 +643,7 @@ void Bench::release_wrapper_reset() {
 }
 
 void Bench::pulse_wrapper_reset() {
+  if (wrck_held_) fail("wrstn pulsed while wrck is held");
   auto step = [this] {
     if (clock_running_)
       tick();

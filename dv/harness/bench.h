@@ -194,6 +194,10 @@ class Bench {
   void stop_clock();
   void start_clock();
   bool clock_running() const { return clock_running_; }
+  // The test controller may hold wrck low while the wrapper is idle in a
+  // functional instruction. Long tests of the core do so, because every wrck
+  // edge costs a full evaluation of the design.
+  void hold_wrapper_clock(bool on);
   void set_pins_owned_by_wrapper(bool on) { pins_owned_ = on; }
   uint64_t clock_pulses() const { return pulses_; }
 
@@ -233,6 +237,7 @@ class Bench {
   bool clock_running_ = true;
   uint64_t wrck_event_at_ = kWrckHalfPeriod / 2;
   int wrck_phase_ = 0;  // next event: 0 drive, 1 rising edge, 2 falling edge
+  bool wrck_held_ = false;
   bool wrstn_ = false;
   bool wrstn_release_pending_ = false;
   uint64_t wrck_seen_in_reset_ = 0;

@@ -928,6 +928,7 @@ HARNESS_TEST(learn_tmr_upset, 900000) {
 // More than 16,384 packets of one channel, on the smallest frames
 HARNESS_TEST(sequence_wrap, 4600000) {
   start(bench);
+  bench.hold_wrapper_clock(true);
   ChannelSetup s;
   s.width = 1;
   s.height = 1;
