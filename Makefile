@@ -385,15 +385,15 @@ $(MODEL_DIR)/%.result: dv/model/murphi/%.m FORCE
 # give the results of their jobs in CHECK_JOBS_<goal>, what those need built
 # first in CHECK_BUILDS_<goal>, the commands that clear their old results in
 # CHECK_CLEAR_<goal>, and a recipe that judges them. The goals of one command
-# run all their jobs together on JOBS slots. The builds come first, beside
-# lint and elab, and each of the longest harness tests (HARNESS_FIRST_RESULTS)
-# starts as soon as its own harness is built. Once every build is done, two
-# lanes share the slots: one runs the other harness and long tests, longest
-# first, and the other the rest, formal proofs first. Within one make a job
-# whose build has just finished would start only after every other job that
-# can run, which is why the first tests and the lanes run in sub-makes of
-# their own. Each goal then prints its summary in the order given and fails
-# on its own results, and a failed goal does not stop the ones after it.
+# run all their jobs together on JOBS slots. Every harness build has a lane
+# of its own, which runs the build's tests as soon as it is done, those of
+# HARNESS_FIRST_RESULTS first. The other builds run beside them, with lint and
+# elab, and once every build is done one more lane runs the remaining jobs.
+# Each lane starts the jobs named in CHECK_LONGEST first, in that order.
+# Within one make a job whose build has just finished would start only after
+# every other job that can run, which is why the lanes are sub-makes of their
+# own. Each goal then prints its summary in the order given and fails on its
+# own results, and a failed goal does not stop the ones after it.
 
 CHECK_GOALS := lint elab formal mutants coverage test test-top
 CHECK_ASKED ?= $(filter $(CHECK_GOALS),$(patsubst all,lint test elab,$(or $(MAKECMDGOALS),all)))
@@ -423,48 +423,50 @@ CHECK_CLEAR_coverage := $(COVERAGE_CLEAR)
 CHECK_CLEAR_test := rm -rf $(TEST_DIR)
 CHECK_CLEAR_test-top := rm -rf $(TEST_DIR)/top
 
+# The longest jobs by CPU time, longest first. The proofs run their tasks in
+# parallel and the mutation run spreads over free slots, so they lead.
+CHECK_LONGEST := mlg_rtr_queue_bound mlg_enc_maps_order mlg_memory_service_channels mlg_rtr_service \
+	mlg_memory_service_host mlg_rtr_ring_order mlg_presence_memory mlg_top_contain mutants \
+	sequence_wrap_small scrub_pass_time_default upsets_default scrub_repair_default fairness_rtr \
+	fairness_rtr_small upset_rate_rtr upset_rate_rtr_small frame_sizes_default bands_k_default tb_encoder \
+	malformed_default reset_mid_packet_default throughput_rtr throughput_rtr_small
+
 # Words in their first order, each once
 unique = $(if $(1),$(firstword $(1)) $(call unique,$(filter-out $(firstword $(1)),$(1))))
+# $(call longest_first,jobs)
+longest_first = $(call unique,$(foreach name,$(CHECK_LONGEST),$(filter %/$(name).result,$(1))) $(1))
 
 CHECK_ALL := $(call unique,$(foreach goal,$(CHECK_ASKED),$(CHECK_JOBS_$(goal))))
 CHECK_BUILDS := $(call unique,$(foreach goal,$(filter-out lint elab,$(CHECK_ASKED)) $(filter lint elab,$(CHECK_ASKED)), \
 	$(CHECK_BUILDS_$(goal))))
-CHECK_FIRST := $(filter $(CHECK_ALL),$(HARNESS_FIRST_RESULTS))
-CHECK_LONG := $(call unique,$(filter $(CHECK_ALL),$(COVERAGE_FIRST_RESULTS) $(HARNESS_RESULTS)))
-CHECK_LONG := $(filter-out $(CHECK_FIRST),$(CHECK_LONG))
-CHECK_REST := $(call unique,$(filter-out $(CHECK_FIRST) $(CHECK_LONG) $(CHECK_BUILDS),$(filter $(CHECK_ALL), \
-	$(FORMAL_RESULTS) $(MUTANT_RESULT)) $(CHECK_ALL)))
 CHECK_BUILD_STEPS := $(CHECK_BUILDS:%=check-build/%)
-CHECK_FIRST_LANES := $(CHECK_FIRST:$(TEST_DIR)/top/%.result=check-first/%)
+# $(call check_harness_jobs,build)
+check_harness_jobs = $(filter $(CHECK_ALL),$(call unique,$(filter $($(1)_RESULTS),$(HARNESS_FIRST_RESULTS)) \
+	$(call longest_first,$($(1)_RESULTS))))
+CHECK_HARNESS_LANES := $(foreach build,$(HARNESS_BUILD_NAMES),$(if $(call check_harness_jobs,$(build)),check-harness/$(build)))
+CHECK_REST := $(call longest_first,$(filter-out $(HARNESS_RESULTS) $(CHECK_BUILDS),$(CHECK_ALL)))
 
-.PHONY: $(CHECK_GOALS) check-jobs check-lanes check-lanes-after-builds check-lane-long check-lane-rest \
-	$(CHECK_BUILD_STEPS) $(CHECK_FIRST_LANES)
+.PHONY: $(CHECK_GOALS) check-jobs check-lanes check-lane-rest $(CHECK_BUILD_STEPS) $(CHECK_HARNESS_LANES)
 
 check-jobs:
 	@$(foreach goal,$(CHECK_ASKED),$(CHECK_CLEAR_$(goal));)
 	@echo "running $(words $(CHECK_ALL)) jobs of $(CHECK_ASKED) in $(JOBS) slots"
 	@$(MAKE) --no-print-directory -j$(JOBS) CHECK_ASKED="$(CHECK_ASKED)" check-lanes || true
 
-# A build runs in a sub-make of its own, so that a failed one stops only its
-# own tests. The build of a first test is the last word of its name.
-check-lanes: $(CHECK_FIRST_LANES) check-lanes-after-builds
+check-lanes: $(CHECK_HARNESS_LANES) check-lane-rest
 
+# A build runs in a sub-make of its own, so that a failed one stops only its
+# own tests.
 $(CHECK_BUILD_STEPS): check-build/%:
 	+@$(MAKE) --no-print-directory $* || true
 
-define CHECK_FIRST_RULE
-check-first/$(1): check-build/$(call HARNESS_INSTRUMENTED,$(lastword $(subst _, ,$(1))))
-	+@$$(MAKE) --no-print-directory $(TEST_DIR)/top/$(1).result || true
+define CHECK_HARNESS_RULE
+check-harness/$(1): check-build/$(call HARNESS_INSTRUMENTED,$(1))
+	+@$$(MAKE) --no-print-directory $$(call check_harness_jobs,$(1)) || true
 endef
-$(foreach test,$(CHECK_FIRST:$(TEST_DIR)/top/%.result=%),$(eval $(call CHECK_FIRST_RULE,$(test))))
+$(foreach build,$(CHECK_HARNESS_LANES:check-harness/%=%),$(eval $(call CHECK_HARNESS_RULE,$(build))))
 
-check-lanes-after-builds: $(CHECK_BUILD_STEPS)
-	+@$(MAKE) --no-print-directory CHECK_ASKED="$(CHECK_ASKED)" check-lane-long check-lane-rest || true
-
-check-lane-long:
-	+@$(if $(CHECK_LONG),$(MAKE) --no-print-directory $(CHECK_LONG) || true,:)
-
-check-lane-rest:
+check-lane-rest: $(CHECK_BUILD_STEPS)
 	+@$(if $(CHECK_REST),$(MAKE) --no-print-directory $(CHECK_REST) || true,:)
 
 lint: check-jobs

@@ -96,12 +96,13 @@ HARNESS_INSTRUMENTED = $(COVERAGE_DIR)/harness/$(1)/harness
 HARNESS_RUN_TIMEOUT = $$(( $(TEST_TIMEOUT) < $(COVERAGE_TIMEOUT) ? $(TEST_TIMEOUT) : $(COVERAGE_TIMEOUT) ))
 
 # Filled by the registrations: every test name, the results of every run, the
-# results to start first, and the binaries
+# results to start first, the binaries and the build names
 HARNESS_TOP_TESTS :=
 HARNESS_RESULTS :=
 HARNESS_FIRST_RESULTS :=
 HARNESS_INSTRUMENTED_BINARIES :=
 HARNESS_BINARIES :=
+HARNESS_BUILD_NAMES :=
 
 # $(call HARNESS_BUILD_RULES,harness,build)
 define HARNESS_BUILD_RULES
@@ -147,6 +148,7 @@ HARNESS_TOP_TESTS += $$($(1)_TESTS_$(2):%=%_$(2))
 HARNESS_RESULTS += $$($(2)_RESULTS)
 HARNESS_INSTRUMENTED_BINARIES += $(call HARNESS_INSTRUMENTED,$(2))
 HARNESS_BINARIES += $(HARNESS_OUT)/$(2)/harness
+HARNESS_BUILD_NAMES += $(2)
 endef
 
 # $(call HARNESS_REGISTER,harness)
