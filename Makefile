@@ -423,13 +423,14 @@ CHECK_CLEAR_coverage := $(COVERAGE_CLEAR)
 CHECK_CLEAR_test := rm -rf $(TEST_DIR)
 CHECK_CLEAR_test-top := rm -rf $(TEST_DIR)/top
 
-# The longest jobs by CPU time, longest first. The proofs run their tasks in
-# parallel and the mutation run spreads over free slots, so they lead.
+# The longest jobs by CPU time, longest first. The proofs and the mutation
+# run lead, because they are the longest and spread their tasks over the
+# free slots.
 CHECK_LONGEST := mlg_rtr_queue_bound mlg_enc_maps_order mlg_memory_service_channels mlg_rtr_service \
-	mlg_memory_service_host mlg_rtr_ring_order mlg_presence_memory mlg_top_contain mutants \
-	sequence_wrap_small scrub_pass_time_default upsets_default scrub_repair_default fairness_rtr \
-	fairness_rtr_small upset_rate_rtr upset_rate_rtr_small frame_sizes_default bands_k_default tb_encoder \
-	malformed_default reset_mid_packet_default throughput_rtr throughput_rtr_small
+	mlg_rtr_ring_order mlg_presence_memory mlg_memory_service_host mlg_top_contain mutants \
+	scrub_pass_time_default sequence_wrap_small throughput_default upsets_default scrub_repair_default \
+	fairness_rtr frame_sizes_default bands_k_default tb_encoder random_mix_default wrapper_safe_default \
+	malformed_default reset_mid_packet_default upset_rate_rtr throughput_rtr fairness_rtr_small
 
 # Words in their first order, each once
 unique = $(if $(1),$(firstword $(1)) $(call unique,$(filter-out $(firstword $(1)),$(1))))
