@@ -8,6 +8,8 @@ RTR_TESTS := reset_values apb_first_cycle refusals counters_irq traffic malforme
   back_to_back latency full_queue full_ring holdoff_single disable_offsets reenable flush_release ring_upsets \
   holdoff_exact ordering_cases poison_holdoff tmr_upsets tmr_held_output upset_rate reset_midtraffic reset_packet_positions wsafe_traffic \
   wrapper_instructions wrapper_resets throughput fairness
+# Drops ended by their tlast word and a flush over a held last word
+RTR_TESTS += tlast_drops flush_held_last
 # Two outputs: multicast at different rates and behind each other, and a
 # dead output beside a live one
 RTR_TESTS_TWO_OUTPUTS := multicast_rates multicast_upset holdoff_flush writeback_queue
