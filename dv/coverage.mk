@@ -90,3 +90,19 @@ COVERAGE_REPORT_CMD = $(PYTHON) $(COVERAGE_REPORT) --target $(COVERAGE_TARGET) -
 
 coverage-report:
 	@$(COVERAGE_REPORT_CMD)
+
+# The router alone: its harness tests on both builds and its unit tests,
+# checked on the router's own files. Shared units such as the TMR register
+# are left to the full run, which also reaches them from the other blocks.
+COVERAGE_RTR_RESULTS := $(rtr_RESULTS) $(rtr_small_RESULTS) $(filter $(COVERAGE_DIR)/unit/tb_rtr_%,$(COVERAGE_UNIT_RESULTS))
+COVERAGE_RTR_DIR := $(COVERAGE_DIR)/rtr
+
+.PHONY: coverage-rtr
+
+coverage-rtr:
+	@rm -rf $(COVERAGE_RTR_DIR)
+	@rm -f $(COVERAGE_RTR_RESULTS) $(COVERAGE_RTR_RESULTS:.result=.dat) $(COVERAGE_RTR_RESULTS:.result=.log)
+	+@$(MAKE) --no-print-directory -k -j$(JOBS) $(COVERAGE_RTR_RESULTS) || true
+	@$(PYTHON) $(COVERAGE_REPORT) --target $(COVERAGE_TARGET) --waivers $(COVERAGE_WAIVERS) \
+	  --merge-tool $(VERILATOR_COVERAGE) --out $(COVERAGE_RTR_DIR) --files 'rtl/mlg_rtr_*.v' \
+	  $(if $(rtr_RESULTS),,--missing "router harness tests") $(COVERAGE_RTR_RESULTS)

@@ -151,6 +151,8 @@ def main():
     parser.add_argument("--merge-tool", default="verilator_coverage")
     parser.add_argument("--out", required=True, help="folder for the merged counts and reports")
     parser.add_argument("--missing", action="append", default=[], help="a part that could not run")
+    parser.add_argument("--files", action="append", default=[],
+                        help="check only the RTL files that match this pattern, for the runs of one block")
     args = parser.parse_args()
 
     # Runs, waivers and the merged counts
@@ -186,7 +188,13 @@ def main():
     per_file = collections.defaultdict(collections.Counter)
     missed = collections.defaultdict(list)
     waived = []
+
+    def checked(path):
+        return not args.files or any(fnmatch.fnmatch(path, pattern) for pattern in args.files)
+
     for point in collect_points(records):
+        if not checked(point["file"]):
+            continue
         waiver = next((w for w in waivers if fnmatch.fnmatch(point["file"], w["file"])
                        and w["first"] <= point["line"] <= w["last"] and w["type"] in (None, point["type"])), None)
         if waiver:
@@ -200,7 +208,7 @@ def main():
         if not point["count"]:
             missed[point["file"]].append(point)
     for name in os.listdir("rtl"):
-        if name.endswith(".v"):
+        if name.endswith(".v") and checked(os.path.join("rtl", name)):
             per_file.setdefault(os.path.join("rtl", name), collections.Counter())
 
     def score(path):
@@ -215,7 +223,7 @@ def main():
             continue
         low = min(percent(scope["line_hit"], scope["line"]), percent(scope["branch_hit"], scope["branch"]))
         print(row(path, scope, scope["waived"], "   below target" if low < args.target else ""))
-    print(row("RTL total", totals, len(waived)))
+    print(row("total of " + " ".join(args.files) if args.files else "RTL total", totals, len(waived)))
 
     # Missed points with their source line
     report = os.path.join(args.out, "missed.txt")
@@ -237,7 +245,7 @@ def main():
             print(f"  {path}: {', '.join(f'{count} {kind}' for kind, count in kinds.most_common())}")
     print(f"Annotated sources in {annotate}")
     for waiver in waivers:
-        if not waiver["used"]:
+        if not waiver["used"] and checked(waiver["file"]):
             print(f"note: waiver {waiver['where']} matches no point")
 
     # Verdict
