@@ -47,7 +47,7 @@ Checks not run or not complete
    * - Router TMR in the proofs
      - Every router proof except ``mlg_rtr_output_hold`` replaces the TMR registers by one copy each, which is their behaviour without upsets. ``mlg_rtr_output_hold`` keeps the real output register with its copies free of upsets.
    * - Coverage figures
-     - Verilator counts statement blocks and branches, not every line, so continuous assignments are not measured and the coverage figure flatters the datapath. ``mlg_top`` and ``mlg_wrapper`` hold only continuous assignments and instances, so no point is counted in them.
+     - Verilator counts statement blocks and branches, not every line, so continuous assignments are not measured and the coverage figure flatters the datapath. ``mlg_top`` and ``mlg_wrapper`` hold only continuous assignments and instances, so no point is counted in them, and the same holds for ``mlg_rtr_core``, ``mlg_rtr_top`` and ``mlg_rtr_wrapper``. The router is written mostly in continuous assignments: the queue's send pointers, close sweep and release, the scheduler's turn and choice, and the output's descriptor queue and flush are not measured, so ``mlg_rtr_queue`` has only 13 line and 10 branch points. Every router point is reached, which says that those blocks run, not that every condition in them was seen.
    * - Netlist simulation scope
      - ``make netlist-sim`` runs one test on the synthesized ``mlg_top`` and one on the synthesized ``mlg_cmp_top``, without timing and with the wrapper in WS_BYPASS. The compressor's test sends only well-formed tiles, apart from one on a masked channel, and injects no ring or block store upset. No wrapper instruction, W_SAFE or reset under traffic runs on the netlist.
    * - Frames-in-flight limit at the top level

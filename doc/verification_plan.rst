@@ -151,6 +151,66 @@ Each point names the test that must reach it.
    * - Netlist from X
      - Control outputs known through reset, register reads, packets and AXI data equal to the model on the synthesized ``mlg_top``, and register reads, interrupts, packets and raw-pixel CRCs of tiles of several kinds of content equal to the compressor's model on the synthesized ``mlg_cmp_top``
      - ``make netlist-sim``, outside CI
+   * - Router input
+     - Every drop kind at several word positions, a start flag inside a packet, an input disabled inside a packet, and a drop at a word with ``tlast`` leaving the input idle rather than discarding
+     - ``tb_rtr_input``, ``malformed``, ``tlast_drops``
+   * - Router routing
+     - First match, masks, invalid entries, the default route, unpermitted and unrouted packets, a table write from three edges before to three edges after word 0
+     - ``routing``, ``route_timing``
+   * - Router admission
+     - A full queue with the next first word held off, full rings at several MAX_WORDS values, every refusal of MAX_WORDS and QUANTUM
+     - ``full_queue``, ``full_ring``, ``refusals``
+   * - Router outputs
+     - Back-to-back packets of odd and even lengths, deficit round robin turns that keep and drop their deficit, a head pending behind another output's entries
+     - ``tb_rtr_output``, ``back_to_back``, ``fairness``
+   * - Router flush
+     - Stalls of HOLDOFF - 1 and HOLDOFF edges, a flush with the port's word inside a packet and with a packet's last word held and one to four packets behind it, an output closed at every offset around a last word
+     - ``holdoff_exact``, ``flush_held_last``, ``disable_offsets``, ``flush_release``
+   * - Router upsets
+     - A single error found by the walk and by each output, both write-back slots taken, a double error poisoning its packet once, one copy of every TMR register
+     - ``ring_upsets``, ``multicast_upset``, ``writeback_queue``, ``poison_holdoff``, ``tmr_upsets``
+
+Line and branch coverage
+------------------------
+
+``make coverage`` builds every unit testbench and every build of the harnesses (default, small, cmp, rtr and rtr_small) with Verilator's line coverage, runs each test once on its fixed seed and merges the counts. Verilator places a point on each statement block and on each side of every ``if``, ``case`` item and conditional operator inside a procedural block. ``dv/coverage/report.py`` counts a point of ``rtl/*.v`` as reached when any instance in any build reached it, and requires 90% of the line points and 90% of the branch points. A build or test that fails, or a run that wrote no counts, fails the check. Points that no test can reach are listed with their reason in ``dv/coverage_waivers``. Today these are only the constant functions that build the SECDED check matrix and the reset partition size, which run at elaboration. The report prints each file's figures, and ``build/coverage/missed.txt`` lists every missed point with its source line.
+
+``make coverage-rtr`` runs the router's harness tests on both builds and its five unit testbenches on their own and checks only ``rtl/mlg_rtr_*.v``, which took about nine minutes with two jobs on a shared machine. The shared units (``mlg_tmr_reg``, the SECDED encoder and decoder, ``mlg_ram_2p`` and the wrapper's parts) are judged in the full run, where the other blocks reach them as well. On this state it gave:
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Line points
+     - Branch points
+   * - ``mlg_rtr_ingest``
+     - 32 of 32
+     - 38 of 38
+   * - ``mlg_rtr_queue``
+     - 13 of 13
+     - 10 of 10
+   * - ``mlg_rtr_sched``
+     - 10 of 10
+     - 20 of 20
+   * - ``mlg_rtr_output``
+     - 15 of 15
+     - 56 of 56
+   * - ``mlg_rtr_walk``
+     - 26 of 26
+     - 38 of 38
+   * - ``mlg_rtr_host``
+     - 34 of 34
+     - 36 of 36
+   * - ``mlg_rtr_host_regs``
+     - 13 of 13
+     - 18 of 18
+   * - Router total
+     - 143 of 143 (100%)
+     - 216 of 216 (100%)
+
+``mlg_rtr_core``, ``mlg_rtr_top`` and ``mlg_rtr_wrapper`` hold only instances and continuous assignments, so they have no points. Before ``tlast_drops`` and ``flush_held_last`` the harness tests missed three of these points, which only the unit tests reached: the idle state after an idle packet of one word, the idle state after a length drop at a word with ``tlast``, and the done mark of a packet abandoned behind a held last word.
+
+On this state ``ordering_cases_rtr`` fails in its bound checker (``a_release_bound``), whose window is one cycle shorter than the 16 cycles in which a full queue is released, so both checks report a failed run. Its counts are still merged into the figures above.
 
 Stated targets
 --------------
@@ -296,6 +356,8 @@ Each test runs on the default build as ``NAME_rtr`` and on the small build as ``
      - One copy of every TMR register of the core flipped under traffic, some two at a time, and every copy in turn while an output holds a word through a stall (review case P9), each counted once in TMR_FIXES with nothing else changed
    * - ``reset_midtraffic``, ``reset_packet_positions``, ``wsafe_traffic``, ``wrapper_instructions``, ``wrapper_resets``
      - Resets under traffic and at five word positions of an output packet with the next packet whole, W_SAFE under traffic held past the hold-off limit with no flush, every wrapper instruction through the serial port, and ``wrstn`` and ``rst_n`` each alone under traffic, in WS_BYPASS and in W_SAFE
+   * - ``tlast_drops``, ``flush_held_last``
+     - One-word packets with an idle APID or a bad version and two-word packets with a bad length, each dropped at a word with ``tlast`` and followed by a stray word that must count as NO_START, and a flush that finds a packet's last word held at the port with one to four packets read or chosen behind it
    * - ``throughput``, ``fairness``
      - The measured targets below
 
