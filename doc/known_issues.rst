@@ -48,6 +48,8 @@ Checks not run or not complete
      - Every router proof except ``mlg_rtr_output_hold`` replaces the TMR registers by one copy each, which is their behaviour without upsets. ``mlg_rtr_output_hold`` keeps the real output register with its copies free of upsets.
    * - Coverage figures
      - Verilator counts statement blocks and branches, not every line, so continuous assignments are not measured and the coverage figure flatters the datapath. ``mlg_top`` and ``mlg_wrapper`` hold only continuous assignments and instances, so no point is counted in them, and the same holds for ``mlg_rtr_core``, ``mlg_rtr_top`` and ``mlg_rtr_wrapper``. The router is written mostly in continuous assignments: the queue's send pointers, close sweep and release, the scheduler's turn and choice, and the output's descriptor queue and flush are not measured, so ``mlg_rtr_queue`` has only 13 line and 10 branch points. Every router point is reached, which says that those blocks run, not that every condition in them was seen.
+   * - Long runs under coverage
+     - With three jobs on a machine shared with other work, ``scrub_pass_time_default`` and ``sequence_wrap_small`` ran past the 900 s limit of a coverage run and failed ``make coverage``, and ``fairness_rtr`` took 249 s there and 682 s in a run beside it. They stay within the limit on eight free cores (see CI run time), so the limit holds only on a machine that is not overloaded.
    * - Netlist simulation scope
      - ``make netlist-sim`` runs one test on the synthesized ``mlg_top`` and one on the synthesized ``mlg_cmp_top``, without timing and with the wrapper in WS_BYPASS. The compressor's test sends only well-formed tiles, apart from one on a masked channel, and injects no ring or block store upset. No wrapper instruction, W_SAFE or reset under traffic runs on the netlist.
    * - Frames-in-flight limit at the top level

@@ -175,6 +175,8 @@ Line and branch coverage
 
 ``make coverage`` builds every unit testbench and every build of the harnesses (default, small, cmp, rtr and rtr_small) with Verilator's line coverage, runs each test once on its fixed seed and merges the counts. Verilator places a point on each statement block and on each side of every ``if``, ``case`` item and conditional operator inside a procedural block. ``dv/coverage/report.py`` counts a point of ``rtl/*.v`` as reached when any instance in any build reached it, and requires 90% of the line points and 90% of the branch points. A build or test that fails, or a run that wrote no counts, fails the check. Points that no test can reach are listed with their reason in ``dv/coverage_waivers``. Today these are only the constant functions that build the SECDED check matrix and the reset partition size, which run at elaboration. The report prints each file's figures, and ``build/coverage/missed.txt`` lists every missed point with its source line.
 
+A full ``make coverage`` on this state, with three jobs on a machine shared with other work, took 117 minutes and 9,161 CPU seconds. It reached 814 of 816 line points (99.7%) and 1,145 of 1,151 branch points (99.4%) of the RTL, with 18 points waived. The missed points are two lines and two branches in ``mlg_learn`` and one branch each in ``mlg_cmp_packer``, ``mlg_enc_weights``, ``mlg_cmp_send`` and ``mlg_cmp_form``. The check itself failed, because ``ordering_cases_rtr`` failed as described below and two long runs passed their time limit on that machine (see the known issues), so the counts of those two are missing from the figures. That run had the router tests of before ``tlast_drops`` and ``flush_held_last``, whose points the router's unit tests already reached.
+
 ``make coverage-rtr`` runs the router's harness tests on both builds and its five unit testbenches on their own and checks only ``rtl/mlg_rtr_*.v``, which took about nine minutes with two jobs on a shared machine. The shared units (``mlg_tmr_reg``, the SECDED encoder and decoder, ``mlg_ram_2p`` and the wrapper's parts) are judged in the full run, where the other blocks reach them as well. On this state it gave:
 
 .. list-table::
