@@ -177,7 +177,7 @@ Line and branch coverage
 
 A full ``make coverage`` on this state, with three jobs on a machine shared with other work, took 117 minutes and 9,161 CPU seconds. It reached 814 of 816 line points (99.7%) and 1,145 of 1,151 branch points (99.4%) of the RTL, with 18 points waived. The missed points are two lines and two branches in ``mlg_learn`` and one branch each in ``mlg_cmp_packer``, ``mlg_enc_weights``, ``mlg_cmp_send`` and ``mlg_cmp_form``. The check itself failed, because ``ordering_cases_rtr`` failed as described below and two long runs passed their time limit on that machine (see the known issues), so the counts of those two are missing from the figures. That run had the router tests of before ``tlast_drops`` and ``flush_held_last``, whose points the router's unit tests already reached.
 
-``make coverage-rtr`` runs the router's harness tests on both builds and its five unit testbenches on their own and checks only ``rtl/mlg_rtr_*.v``, which took about nine minutes with two jobs on a shared machine. The shared units (``mlg_tmr_reg``, the SECDED encoder and decoder, ``mlg_ram_2p`` and the wrapper's parts) are judged in the full run, where the other blocks reach them as well. On this state it gave:
+``make coverage-rtr`` runs the router's harness tests on both builds and its five unit testbenches on their own and checks only ``rtl/mlg_rtr_*.v``, which took 4 minutes 20 seconds and 704 CPU seconds with three jobs, the rebuild of both router harnesses included. The shared units (``mlg_tmr_reg``, the SECDED encoder and decoder, ``mlg_ram_2p`` and the wrapper's parts) are judged in the full run, where the other blocks reach them as well. On this state it gave:
 
 .. list-table::
    :header-rows: 1
