@@ -113,7 +113,7 @@ module mlg_rtr_queue_props_chk #(
 
   for (genvar e = 0; e < DEPTH; e++) begin : g_entry
     a_release_bound :
-    assert property (ready[e] |-> ##[0:RELEASE_BOUND-1] !que_valid[e]);
+    assert property (ready[e] |-> ##[1:RELEASE_BOUND] !que_valid[e]);
 
     for (genvar o = 0; o < OUT; o++) begin : g_out
       // Not yet taken by output o: at or past its send pointer
@@ -125,7 +125,7 @@ module mlg_rtr_queue_props_chk #(
       assign untaken  = {1'b0, distance} >= passed;
       a_sweep_bound :
       assert property (que_valid[e] && untaken && out_closed[o] && !que_done[e*OUT+o] |->
-                       ##[0:SWEEP_BOUND-1] (que_done[e*OUT+o] || !que_valid[e] || !out_closed[o]));
+                       ##[1:SWEEP_BOUND] (que_done[e*OUT+o] || !que_valid[e] || !out_closed[o]));
     end
   end
 
