@@ -69,7 +69,7 @@ module mlg_rtr_queue #(
   // Reservations: one open packet and one whose end is in flight
   localparam RESERVED_W = 2;
   localparam [PTR_W:0] RING_WORDS = 1 << AW;
-  localparam LIMIT_W = PTR_W + 1;
+  localparam LIMIT_W = (PTR_W > LEN_W ? PTR_W : LEN_W) + 1;
 
   // TMR registers
   localparam FIX_RING = 0;
@@ -264,8 +264,15 @@ module mlg_rtr_queue #(
   // release, because an entry done for an output is one that the output has
   // taken or passes over at once.
   assign que_release = que_head_present & (&que_done[que_head_index_now*OUT+:OUT]);
-  assign que_release_words = {{(PTR_W - LEN_W + 1) {1'b0}}, que_head_words[LEN_W-1:1]} +
-      {{(PTR_W - 1) {1'b0}}, que_head_words[0]};
+  // The proofs run rings smaller than the largest packet
+  generate
+    if (PTR_W >= LEN_W) begin : g_release_words
+      assign que_release_words = {{(PTR_W - LEN_W + 1) {1'b0}}, que_head_words[LEN_W-1:1]} +
+          {{(PTR_W - 1) {1'b0}}, que_head_words[0]};
+    end else begin : g_release_words_short
+      assign que_release_words = que_head_words[PTR_W:1] + {{(PTR_W - 1) {1'b0}}, que_head_words[0]};
+    end
+  endgenerate
 
   // Entries
   wire [INDEX_W-1:0] que_tail_index_now = que_tail[INDEX_W-1:0];
@@ -361,7 +368,7 @@ module mlg_rtr_queue #(
   // A negative limit has its top bit set and fails the compare below
   wire [QPTR_W-1:0] que_valid_count = que_tail - que_head;
   wire [COUNT_W:0] que_held = {1'b0, que_valid_count} + {{(COUNT_W - 1) {1'b0}}, ing_reserved};
-  wire [LIMIT_W-1:0] que_committed = {1'b0, que_start_ptr - que_release_ptr};
+  wire [LIMIT_W-1:0] que_committed = {{(LIMIT_W - PTR_W) {1'b0}}, que_start_ptr - que_release_ptr};
   wire que_room_now = (que_held < DEPTH) & ~que_limit[LIMIT_W-1] & (que_committed <= que_limit);
 
   always @(posedge clk or negedge rst_n) begin
