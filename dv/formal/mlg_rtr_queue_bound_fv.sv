@@ -162,7 +162,6 @@ module mlg_rtr_queue_bound_fv #(
       .que_entry_start  (),
       .que_entry_length (),
       .que_release_index(),
-      .que_tail_index   (),
       .que_empty        (que_empty),
       .que_tmr_fixes    ()
   );
@@ -246,6 +245,56 @@ module mlg_rtr_queue_bound_fv #(
     if (rst_n && REACH == 0) begin
       assert (6'(valid_count) + 6'(ing_reserved) <= 6'(DEPTH));
       assert (5'($countones(valid)) == valid_count);
+    end
+  end
+
+  // Helper invariants for the places induction: the valid entries run from
+  // the head to the tail, and the ingest's hold and end flags line up with
+  // its framing state
+  if (HELPERS) begin : g_places_helpers
+    logic [3:0] place_offset[DEPTH];
+    for (genvar k = 0; k < DEPTH; k++) begin : g_offset
+      assign place_offset[k] = 4'(k) - head[3:0];
+    end
+    always_comb begin
+      if (rst_n && REACH == 0) begin
+        assert (valid_count <= 5'(DEPTH));
+        for (int k = 0; k < DEPTH; k++) assert (valid[k] == (5'(place_offset[k]) < valid_count));
+      end
+    end
+
+    if (INGEST) begin : g_hold
+      localparam logic [1:0] ST_PACKET = 2'd2;
+      logic [1:0] state;
+      logic       hold;
+      logic       valid_s1;
+      logic       user_s1;
+      logic       last_s1;
+      logic       held_end_s1;
+      logic       enable_s1;
+      logic       good_end_s2;
+      logic       held_end_s2;
+      assign state       = g_ingest.u_ingest.ing_state_q;
+      assign hold        = g_ingest.u_ingest.ing_hold_q;
+      assign valid_s1    = g_ingest.u_ingest.ing_valid_s1;
+      assign user_s1     = g_ingest.u_ingest.ing_user_s1;
+      assign last_s1     = g_ingest.u_ingest.ing_last_s1;
+      assign held_end_s1 = g_ingest.u_ingest.ing_held_end_s1;
+      assign enable_s1   = g_ingest.u_ingest.ing_enable_s1;
+      assign good_end_s2 = g_ingest.u_ingest.ing_good_end_s2;
+      assign held_end_s2 = g_ingest.u_ingest.ing_held_end_s2;
+      always_comb begin
+        if (rst_n && REACH == 0) begin
+          if (held_end_s1) assert (valid_s1 && last_s1);
+          if (good_end_s2) assert (held_end_s2);
+          if (valid_s1 && user_s1 && !last_s1) assert (hold);
+          if (state == ST_PACKET && enable_s1) begin
+            if (valid_s1 && !user_s1) assert (held_end_s1 == last_s1);
+            if (valid_s1 && !user_s1 && !last_s1) assert (hold);
+            if (!valid_s1) assert (hold);
+          end
+        end
+      end
     end
   end
 
