@@ -243,3 +243,202 @@ bind mlg_rtr_core mlg_rtr_service_props_chk #(
     .cfg_max_words (cfg_max_words),
     .cfg_quantum   (cfg_quantum)
 );
+
+// Order of every packet through every output. We keep what each ingest wrote
+// to its ring and a push number per queue entry. A packet that an output
+// starts must come after the last one it started from the same input, and
+// its words must leave in order from the ring words of its entry, with tlast
+// on word L - 1 only. A word that differs from what was written must end in a
+// poisoned packet. An entry may leave the queue unsent by a destination only
+// if that output was closed at some time since the entry was written.
+module mlg_rtr_order_props_chk #(
+    parameter int IN  = 4,
+    parameter int OUT = 2,
+    parameter int AW  = 9
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic [  OUT-1:0] out_closed,
+    input logic [ 32*OUT-1:0] rout_tdata,
+    input logic [2*OUT-1:0] rout_tuser,
+    input logic [  OUT-1:0] rout_tlast,
+    input logic [  OUT-1:0] rout_tvalid,
+    input logic [  OUT-1:0] rout_tready
+);
+
+  localparam int DEPTH = 16;
+  localparam int RING_WORDS = 1 << AW;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Ring contents, entry fields and push numbers of every input
+  logic [63:0] written[IN][RING_WORDS];
+  logic [31:0] pushes_q[IN];
+  logic [31:0] order_q[IN][DEPTH];
+  logic [AW-1:0] entry_start[IN][DEPTH];
+  logic [8:0] entry_length[IN][DEPTH];
+  logic [OUT-1:0] entry_dest[IN][DEPTH];
+  logic entry_valid[IN][DEPTH];
+  logic [OUT-1:0] closed_since_q[IN][DEPTH];
+  logic [OUT-1:0] sent_q[IN][DEPTH];
+
+  // New packet at each output
+  logic [OUT-1:0] held_q;
+  logic [OUT-1:0] new_start;
+  logic [1:0] front_input[OUT];
+  logic [3:0] front_index[OUT];
+
+  for (genvar o = 0; o < OUT; o++) begin : g_front
+    assign front_input[o] = g_output[o].u_output.out_front_input;
+    assign front_index[o] = g_output[o].u_output.out_front_index;
+    assign new_start[o] = rout_tvalid[o] && rout_tuser[2*o] && !held_q[o];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) held_q <= '0;
+    else held_q <= rout_tvalid & ~rout_tready;
+  end
+
+  for (genvar i = 0; i < IN; i++) begin : g_in
+    logic       push;
+    logic [3:0] tail;
+    logic       release_now;
+    logic [3:0] release_index;
+    assign push          = g_input[i].ing_push;
+    assign tail          = g_input[i].u_queue.que_tail[3:0];
+    assign release_now   = g_input[i].u_queue.que_release;
+    assign release_index = g_input[i].u_queue.que_release_index;
+
+    for (genvar e = 0; e < DEPTH; e++) begin : g_entry
+      assign entry_start[i][e]  = g_input[i].que_entry_start[e*AW+:AW];
+      assign entry_length[i][e] = g_input[i].que_entry_length[e*9+:9];
+      assign entry_dest[i][e]   = g_input[i].u_queue.que_dest[e*OUT+:OUT];
+      assign entry_valid[i][e]  = g_input[i].que_entry_valid[e];
+    end
+
+    always_ff @(posedge clk) begin
+      if (g_input[i].ing_wr_en) written[i][g_input[i].ing_wr_addr] <= g_input[i].ing_wr_data[63:0];
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pushes_q[i] <= '0;
+        for (int e = 0; e < DEPTH; e++) begin
+          closed_since_q[i][e] <= '0;
+          sent_q[i][e]         <= '0;
+        end
+      end else begin
+        for (int e = 0; e < DEPTH; e++) begin
+          closed_since_q[i][e] <= closed_since_q[i][e] | out_closed;
+          for (int o = 0; o < OUT; o++) begin
+            if (new_start[o] && front_input[o] == 2'(i) && front_index[o] == 4'(e)) sent_q[i][e][o] <= 1'b1;
+          end
+        end
+        if (push) begin
+          pushes_q[i] <= pushes_q[i] + 1;
+          order_q[i][tail] <= pushes_q[i];
+          closed_since_q[i][tail] <= out_closed;
+          sent_q[i][tail] <= '0;
+        end
+      end
+    end
+
+    // Unsent only after a close
+    for (genvar o = 0; o < OUT; o++) begin : g_release
+      a_release_sent :
+      assert property (release_now && entry_dest[i][release_index][o] |->
+                       sent_q[i][release_index][o] || closed_since_q[i][release_index][o]);
+    end
+  end
+
+  for (genvar o = 0; o < OUT; o++) begin : g_out
+    logic        accept;
+    logic [31:0] tdata;
+    assign accept = rout_tvalid[o] && rout_tready[o];
+    assign tdata  = rout_tdata[32*o+:32];
+
+    // Packet at the port
+    logic [1:0] input_q;
+    logic [AW-1:0] start_q;
+    logic [8:0] length_q;
+    logic [8:0] position_q;
+    logic changed_q;
+    logic [1:0] packet_input;
+    logic [AW-1:0] packet_start;
+    logic [8:0] packet_length;
+    logic [8:0] position;
+    logic changed;
+    logic [8:0] pair_offset;
+    logic [63:0] pair;
+    logic [31:0] expected;
+
+    always_comb begin
+      packet_input  = new_start[o] ? front_input[o] : input_q;
+      packet_start  = new_start[o] ? entry_start[front_input[o]][front_index[o]] : start_q;
+      packet_length = new_start[o] ? entry_length[front_input[o]][front_index[o]] : length_q;
+      position      = new_start[o] ? '0 : position_q;
+      changed       = new_start[o] ? 1'b0 : changed_q;
+      pair_offset   = position >> 1;
+      pair          = written[packet_input][packet_start+pair_offset[AW-1:0]];
+      expected      = position[0] ? pair[63:32] : pair[31:0];
+    end
+
+    // Push number of the last packet started from each input
+    logic [IN-1:0] started_q;
+    logic [31:0] last_order_q[IN];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        started_q  <= '0;
+        input_q    <= '0;
+        start_q    <= '0;
+        length_q   <= '0;
+        position_q <= '0;
+        changed_q  <= 1'b0;
+      end else begin
+        if (new_start[o]) begin
+          started_q[front_input[o]]    <= 1'b1;
+          last_order_q[front_input[o]] <= order_q[front_input[o]][front_index[o]];
+          input_q                      <= front_input[o];
+          start_q                      <= packet_start;
+          length_q                     <= packet_length;
+        end
+        position_q <= position;
+        changed_q  <= changed;
+        if (accept) begin
+          position_q <= position + 9'd1;
+          changed_q  <= changed || tdata != expected;
+        end
+      end
+    end
+
+    a_packet_order :
+    assert property (new_start[o] && started_q[front_input[o]] |->
+                     order_q[front_input[o]][front_index[o]] > last_order_q[front_input[o]]);
+    a_start_entry :
+    assert property (new_start[o] |-> entry_valid[front_input[o]][front_index[o]] &&
+                     entry_dest[front_input[o]][front_index[o]][o]);
+    a_word_count :
+    assert property (accept |-> position < packet_length && rout_tlast[o] == (position == packet_length - 9'd1));
+    a_word_kept :
+    assert property (accept && rout_tlast[o] && (changed || tdata != expected) |-> rout_tuser[2*o+1]);
+  end
+
+endmodule
+
+bind mlg_rtr_core mlg_rtr_order_props_chk #(
+    .IN (RTR_INPUTS),
+    .OUT(RTR_OUTPUTS),
+    .AW (RTR_RING_ADDR_W)
+) u_order_props_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .out_closed (out_closed),
+    .rout_tdata (rout_tdata),
+    .rout_tuser (rout_tuser),
+    .rout_tlast (rout_tlast),
+    .rout_tvalid(rout_tvalid),
+    .rout_tready(rout_tready)
+);
