@@ -7,3 +7,4 @@ rtl/mlg_rtr_ingest.v
 rtl/mlg_rtr_queue.v
 dv/assert/mlg_rtr_ingest_chk.sv
 dv/assert/mlg_rtr_queue_chk.sv
+dv/assert/mlg_rtr_props_chk.sv

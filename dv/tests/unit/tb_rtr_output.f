@@ -9,3 +9,4 @@ rtl/mlg_rtr_walk.v
 dv/assert/mlg_rtr_sched_chk.sv
 dv/assert/mlg_rtr_output_chk.sv
 dv/assert/mlg_rtr_walk_chk.sv
+dv/assert/mlg_rtr_props_chk.sv
