@@ -1,23 +1,28 @@
 // Ring words of one router input through one output
 //
-// One input and one output with the real ingest, queue, walk, scheduler and
-// output run on a free stream, input enable and rout_tready, with the route
-// table empty so that every packet takes the default route to the output. The
-// output stays enabled with the flush off.
+// One input and one output with the real ingest, queue, scheduler and output
+// run on a free stream, input enable and rout_tready, with the route table
+// empty so that every packet takes the default route to the output. The
+// output stays enabled with the flush off, and the ring is small
+// (RING_ADDR_W), so that a short bound runs past the end of the ring.
 //
 // The ring array is cut. We pick one ring word as the ingest writes it,
-// record its address, data and check bits, and answer reads of that address
-// with it until the address is written again with other data. Every other
-// read returns the all-zero word, which has no error, so nothing is written
-// back. A write-back could reach the watched address only after the address
-// had been read for an earlier valid entry, which needs a lap of the ring,
-// and the bound reaches no lap.
+// record its address and data, and answer reads of that address with it
+// until the address is written again with other data. Every other read
+// returns the all-zero word. Both are code words, so the SECDED units and
+// the walk's write-backs have nothing to do and are replaced below.
+//
+// The queue starts empty with its ring pointers and indices at any place,
+// which covers a packet that runs past the end of the ring in either lap of
+// the pointers' wrap bit.
 //
 // While the watched word's packet is open, queued or being sent, any write to
 // its address must carry the same word. Once the packet is queued, its entry
 // stays valid until the packet has left, and the packet must be the one that
 // starts after the ones queued ahead of it, with tlast on its last word only
-// and the watched pair at its place.
+// and the watched pair at its place. No packet may start at the port that
+// was not queued.
+
 module mlg_ram_2p #(
     parameter DEPTH  = 512,
     parameter WIDTH  = 39,
@@ -34,7 +39,78 @@ module mlg_ram_2p #(
   // The proof drives the read data
 endmodule
 
+// The cut ring returns only words as they were written, which are code
+// words, so the SECDED units are replaced by stand-ins that find no error.
+module mlg_secded_enc #(
+    parameter DATA_W  = 64,
+    parameter CHECK_W = 8
+) (
+    input  logic [ DATA_W-1:0] enc_data,
+    output logic [CHECK_W-1:0] enc_check
+);
+  assign enc_check = '0;
+endmodule
+
+module mlg_secded_dec #(
+    parameter DATA_W  = 64,
+    parameter CHECK_W = 8
+) (
+    input  logic [ DATA_W-1:0] dec_data,
+    input  logic [CHECK_W-1:0] dec_syndrome,
+    output logic [ DATA_W-1:0] dec_fixed_data,
+    output logic               dec_corrected,
+    output logic               dec_uncorrectable
+);
+  assign dec_fixed_data    = dec_data;
+  assign dec_corrected     = 1'b0;
+  assign dec_uncorrectable = 1'b0;
+endmodule
+
+// Without errors the walk writes nothing back and its reads go unused, so
+// it is replaced by the port arbitration alone: port A takes the ingest's
+// writes and port B the output's reads in its slot phase.
+module mlg_rtr_walk #(
+    parameter RTR_OUTPUTS = 1,
+    parameter RTR_RING_ADDR_W = 9
+) (
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  logic                                   slot_phase,
+    input  logic                                   ing_wr_en,
+    input  logic [                RTR_RING_ADDR_W-1:0] ing_wr_addr,
+    input  logic [                             71:0] ing_wr_data,
+    input  logic [                  RTR_OUTPUTS-1:0] out_rd_en,
+    input  logic [RTR_OUTPUTS*RTR_RING_ADDR_W-1:0] out_rd_addr,
+    input  logic [                  RTR_OUTPUTS-1:0] out_fix_en,
+    input  logic [RTR_OUTPUTS*RTR_RING_ADDR_W-1:0] out_fix_addr,
+    input  logic [               RTR_OUTPUTS*72-1:0] out_fix_data,
+    input  logic [                RTR_OUTPUTS*4-1:0] out_fix_index,
+    input  logic [                             15:0] que_entry_valid,
+    input  logic [             16*RTR_RING_ADDR_W-1:0] que_entry_start,
+    input  logic [                          16*9-1:0] que_entry_length,
+    input  logic [                              3:0] que_release_index,
+    output logic                                   ram_wr_en,
+    output logic [                RTR_RING_ADDR_W-1:0] ram_wr_addr,
+    output logic [                             71:0] ram_wr_data,
+    output logic                                   ram_rd_en,
+    output logic [                RTR_RING_ADDR_W-1:0] ram_rd_addr,
+    input  logic [                             71:0] ram_rd_data,
+    output logic [                              1:0] wlk_corrected,
+    output logic                                   wlk_poison_set,
+    output logic [                              3:0] wlk_poison_index
+);
+  assign ram_wr_en        = ing_wr_en;
+  assign ram_wr_addr      = ing_wr_addr;
+  assign ram_wr_data      = ing_wr_data;
+  assign ram_rd_en        = out_rd_en[0] && !slot_phase;
+  assign ram_rd_addr      = out_rd_addr[RTR_RING_ADDR_W-1:0];
+  assign wlk_corrected    = '0;
+  assign wlk_poison_set   = 1'b0;
+  assign wlk_poison_index = '0;
+endmodule
+
 module mlg_rtr_ring_order_fv #(
+    parameter int RING_ADDR_W = 2,
     parameter int REACH = 0
 ) (
     input logic clk,
@@ -54,7 +130,7 @@ module mlg_rtr_ring_order_fv #(
     input logic fv_pick
 );
 
-  localparam int AW = 8;
+  localparam int AW = RING_ADDR_W;
 
   // Slot phase, as the core toggles it
   logic slot_phase;
@@ -165,7 +241,6 @@ module mlg_rtr_ring_order_fv #(
       .que_entry_start  (que_entry_start),
       .que_entry_length (que_entry_length),
       .que_release_index(que_release_index),
-      .que_tail_index   (),
       .que_empty        (),
       .que_tmr_fixes    ()
   );
@@ -313,8 +388,26 @@ module mlg_rtr_ring_order_fv #(
 
   // Reset in the first cycle only
   logic fv_first = 1'b1;
-  always_ff @(posedge clk) fv_first <= 1'b0;
+  logic fv_second = 1'b0;
+  always_ff @(posedge clk) begin
+    fv_first  <= 1'b0;
+    fv_second <= fv_first;
+  end
   always_comb assume (rst_n == !fv_first);
+
+  // The queue leaves reset empty with its ring pointers and indices at any
+  // place, as after any number of packets, so that the bound covers every
+  // place of the two laps that the pointers' wrap bit tells apart
+  defparam u_queue.u_ring.FREE_RESET = 1;
+  defparam u_queue.u_indices.FREE_RESET = 1;
+  always_comb begin
+    if (fv_second) begin
+      assume (u_queue.que_start_ptr == u_queue.que_wr_ptr);
+      assume (u_queue.que_release_ptr == u_queue.que_wr_ptr);
+      assume (u_queue.que_head == u_queue.que_tail);
+      assume (u_queue.que_send == u_queue.que_tail);
+    end
+  end
 
   // Register contract: QUANTUM at least MAX_WORDS, both held constant, and
   // MAX_WORDS kept small for the depth
@@ -427,7 +520,7 @@ module mlg_rtr_ring_order_fv #(
   logic live;
   logic [8:0] word_place;
   assign live = state_q != W_NONE;
-  assign word_place = {place_q, 1'b0};
+  assign word_place = 9'(place_q) << 1;
 
   always_comb begin
     if (rst_n && !fv_first && REACH == 0) begin
@@ -440,6 +533,9 @@ module mlg_rtr_ring_order_fv #(
 
       // The entry stays valid until its packet has left
       if (state_q == W_QUEUED || state_q == W_SENDING) assert (que_entry_valid[entry_q]);
+
+      // No packet starts that is not queued
+      if (accept && rout_tuser[0]) assert (queued_q != '0);
 
       // Its packet is the one that starts after the ones queued ahead of it
       if (state_q == W_QUEUED && accept && rout_tuser[0] && ahead_q == '0) begin
@@ -457,33 +553,30 @@ module mlg_rtr_ring_order_fv #(
   end
 
   // Reachability: the watched pair's second word leaves in a packet that
-  // had another one queued ahead of it, and a watched word written over a
-  // dropped packet's word leaves in its packet
-  logic       had_ahead_q;
-  logic       reused_q;
-  logic [8:0] top_q;
+  // had another one queued ahead of it, and a packet that runs past the end
+  // of the ring while its ring pointers go from their second lap to the
+  // first leaves whole with the watched word after the end
+  logic had_ahead_q;
+  logic wrapped_q;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       had_ahead_q <= 1'b0;
-      reused_q    <= 1'b0;
-      top_q       <= '0;
-    end else begin
-      if (ing_wr_en && u_queue.que_wr_ptr >= top_q) top_q <= u_queue.que_wr_ptr + 9'd1;
-      if (pick) begin
-        had_ahead_q <= 1'b0;
-        reused_q    <= u_queue.que_wr_ptr < top_q;
-      end else if (state_q == W_QUEUED && ahead_q != '0) begin
-        had_ahead_q <= 1'b1;
-      end
+      wrapped_q   <= 1'b0;
+    end else if (pick) begin
+      had_ahead_q <= 1'b0;
+      wrapped_q   <= ing_wr_addr < u_queue.que_start_ptr[AW-1:0] && u_queue.que_start_ptr[AW];
+    end else if (state_q == W_QUEUED && ahead_q != '0) begin
+      had_ahead_q <= 1'b1;
     end
   end
-  // A cover run of this depth takes too long, so each reach run asserts
-  // that its goal never happens and expects the bounded check to refute it.
+
+  // Each reach run asserts that its goal never happens and expects the
+  // bounded check to refute it.
   always_comb begin
     if (rst_n && !fv_first && REACH == 1) begin
       assert (!(state_q == W_SENDING && accept && position_q == word_place + 9'd1 && had_ahead_q));
     end
-    if (rst_n && !fv_first && REACH == 2) assert (!(gone && reused_q));
+    if (rst_n && !fv_first && REACH == 2) assert (!(gone && wrapped_q));
   end
 
 endmodule

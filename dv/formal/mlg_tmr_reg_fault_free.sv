@@ -6,7 +6,8 @@
 // starting in states with copies that disagree.
 module mlg_tmr_reg #(
     parameter WIDTH = 1,
-    parameter [WIDTH-1:0] RESET_VALUE = 0
+    parameter [WIDTH-1:0] RESET_VALUE = 0,
+    parameter bit FREE_RESET = 0
 ) (
     input  logic             clk,
     input  logic             rst_n,
@@ -16,8 +17,12 @@ module mlg_tmr_reg #(
     output logic             tmr_fix
 );
 
+  // A proof can set FREE_RESET to start the register at any value, which the
+  // solver picks, and constrain it after reset
+  logic [WIDTH-1:0] free_value;
+
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) tmr_q <= RESET_VALUE;
+    if (!rst_n) tmr_q <= FREE_RESET ? free_value : RESET_VALUE;
     else if (tmr_wr_en) tmr_q <= tmr_wr_data;
   end
 
