@@ -8,8 +8,9 @@
 # the other input. The reach run, at MAX_WORDS 3 and quantum 4 (B = 24),
 # expects a counterexample with a wait of 12 cycles or more. Cut: the
 # ingests, replaced by free packet ends for the output with a length from 2
-# to MAX_WORDS and a place in the queue, the rings, whose read data is free,
-# and the walk. Assumed: one reset, no upsets (the TMR registers are replaced
+# to MAX_WORDS and a place in the queue, the rings, whose reads return zero
+# because no timing depends on the data, the SECDED units, replaced by
+# stand-ins that find no error, and the walk. Assumed: one reset, no upsets (the TMR registers are replaced
 # by one copy each), and MAX_WORDS and QUANTUM constant.
 [tasks]
 bmc
@@ -27,8 +28,8 @@ bmc: abc bmc3
 reach: abc bmc3
 
 [script]
-bmc: read_slang mlg_rtr_service_fv.sv mlg_rtr_ingest.v mlg_rtr_queue.v mlg_rtr_sched.v mlg_rtr_output.v mlg_secded_enc.v mlg_secded_dec.v mlg_popcount.v mlg_tmr_reg_fault_free.sv -I . --top mlg_rtr_service_fv
-reach: read_slang mlg_rtr_service_fv.sv mlg_rtr_ingest.v mlg_rtr_queue.v mlg_rtr_sched.v mlg_rtr_output.v mlg_secded_enc.v mlg_secded_dec.v mlg_popcount.v mlg_tmr_reg_fault_free.sv -I . --top mlg_rtr_service_fv -G REACH=1 -G SLACK=12
+bmc: read_slang mlg_rtr_service_fv.sv mlg_rtr_queue.v mlg_rtr_sched.v mlg_rtr_output.v mlg_popcount.v mlg_tmr_reg_fault_free.sv -I . --top mlg_rtr_service_fv
+reach: read_slang mlg_rtr_service_fv.sv mlg_rtr_queue.v mlg_rtr_sched.v mlg_rtr_output.v mlg_popcount.v mlg_tmr_reg_fault_free.sv -I . --top mlg_rtr_service_fv -G REACH=1 -G SLACK=12
 prep -top mlg_rtr_service_fv
 techmap t:$shiftx
 setundef -undriven -anyseq
@@ -38,10 +39,7 @@ setundef -anyseq
 mlg_rtr_service_fv.sv
 mlg_tmr_reg_fault_free.sv
 ../../rtl/include/mlg_rtr_params.vh
-../../rtl/mlg_rtr_ingest.v
 ../../rtl/mlg_rtr_queue.v
 ../../rtl/mlg_rtr_sched.v
 ../../rtl/mlg_rtr_output.v
-../../rtl/mlg_secded_enc.v
-../../rtl/mlg_secded_dec.v
 ../../rtl/mlg_popcount.v

@@ -1,7 +1,7 @@
 // Service bound of one router output over two inputs
 //
 // Two inputs, each with its real queue, feed one scheduler and one output,
-// with the ring read data free. The ingests are cut: packet ends for the
+// with the ring reads returning zero. The ingests are cut: packet ends for the
 // output arrive freely, each with a length from 2 to MAX_WORDS and a place in
 // its queue. The output stays enabled with the flush off and rout_tready
 // high. Each input has its own small MAX_WORDS and quantum.
@@ -11,6 +11,34 @@
 // turn runs, the first word of its oldest waiting packet must be presented
 // within B cycles, where B = W + floor(W / 3) + 8 N with W = QUANTUM +
 // MAX_WORDS - 1 of the other input and N = 2.
+
+// When a word leaves does not depend on its data, so the ring reads return
+// zero and the SECDED units are replaced by stand-ins that find no error.
+module mlg_secded_enc #(
+    parameter DATA_W  = 64,
+    parameter CHECK_W = 8
+) (
+    input  logic [ DATA_W-1:0] enc_data,
+    output logic [CHECK_W-1:0] enc_check
+);
+  assign enc_check = '0;
+endmodule
+
+module mlg_secded_dec #(
+    parameter DATA_W  = 64,
+    parameter CHECK_W = 8
+) (
+    input  logic [ DATA_W-1:0] dec_data,
+    input  logic [CHECK_W-1:0] dec_syndrome,
+    output logic [ DATA_W-1:0] dec_fixed_data,
+    output logic               dec_corrected,
+    output logic               dec_uncorrectable
+);
+  assign dec_fixed_data    = dec_data;
+  assign dec_corrected     = 1'b0;
+  assign dec_uncorrectable = 1'b0;
+endmodule
+
 module mlg_rtr_service_fv #(
     parameter bit REACH = 0,
     parameter int SLACK = 0
@@ -22,9 +50,7 @@ module mlg_rtr_service_fv #(
     input logic [17:0] push_length,
 
     input logic [17:0] cfg_max_words,
-    input logic [23:0] cfg_quantum,
-
-    input logic [143:0] ring_rd_data
+    input logic [23:0] cfg_quantum
 );
 
   localparam int IN = 2;
@@ -108,7 +134,6 @@ module mlg_rtr_service_fv #(
         .que_entry_start  (),
         .que_entry_length (),
         .que_release_index(),
-        .que_tail_index   (),
         .que_empty        (),
         .que_tmr_fixes    ()
     );
@@ -170,7 +195,7 @@ module mlg_rtr_service_fv #(
       .que_entry_poisoned('0),
       .out_rd_en         (),
       .out_rd_addr       (),
-      .ring_rd_data      (ring_rd_data),
+      .ring_rd_data      ('0),
       .out_fix_en        (),
       .out_fix_addr      (),
       .out_fix_data      (),
