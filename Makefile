@@ -311,7 +311,7 @@ FORMAL_TIMEOUT ?= 900
 
 # The longest proofs, started first
 FORMAL_FIRST := mlg_memory_service_channels mlg_enc_maps_order mlg_presence_memory mlg_memory_service_host \
-	mlg_top_contain mlg_rtr_queue_bound mlg_rtr_service
+	mlg_top_contain mlg_rtr_service mlg_rtr_ring_order
 FORMAL_RESULTS := $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,$(filter $(FORMAL_PROOFS),$(FORMAL_FIRST)) \
 	$(filter-out $(FORMAL_FIRST),$(FORMAL_PROOFS))))
 
