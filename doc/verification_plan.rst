@@ -174,7 +174,7 @@ Stated targets
 Formal properties
 -----------------
 
-``make formal`` runs every SymbiYosys job in ``dv/formal/`` at the small bank depth, except the held-out jobs that the Makefile names, each of which is in the known issues. Every job has a cover task that shows its checks are reached, and a job passes only when all its tasks pass, so an undecided task fails it.
+``make formal`` runs every SymbiYosys job in ``dv/formal/`` at the small bank depth, except the held-out jobs that the Makefile names, each of which is in the known issues. Every job has a cover task or a reach run that shows its checks are reached, and a job passes only when all its tasks pass, so an undecided task fails it.
 
 .. list-table::
    :header-rows: 1
@@ -228,8 +228,22 @@ Formal properties
    * - ``mlg_cmp_ring_order``
      - A watched code word is not overwritten before the packetizer reads it and leaves unchanged at its place in its own packet, after the packets queued ahead of it, over any number of laps of rings of 4 and 8 words, with a tile limit of 2 words under the admission contract. The ring array is cut and the copies of each TMR register are merged. The cover task sends a word of the third lap at the ring of 4 words.
      - k-induction, k = 2
+   * - ``mlg_rtr_ring_order``
+     - A watched ring word is not overwritten while its packet is open, queued or being sent, its queue entry stays valid until the packet has left, no packet starts that was not queued, and each packet leaves after those queued ahead of it, whole and in order with the watched pair at its place. One input and one output run at a ring of 4 ring words with MAX_WORDS of 2 to 4, and the queue leaves reset empty at any place of its ring pointers. The ring array is cut, and the SECDED units and the walk are stand-ins that see no error.
+     - BMC, 18 cycles
+   * - ``mlg_rtr_queue_bound``
+     - Valid and reserved entries never exceed the 16 places, with the real ingest. An entry leaves within 16 cycles once it and every older entry are done for both outputs, and while an output stays closed every entry it has not taken is marked done for it within 16 cycles, with the ingest cut to free packet ends that keep the places bound.
+     - k-induction, k = 4 and k = 6
+   * - ``mlg_rtr_service``
+     - The oldest waiting packet of either of two inputs is presented within W + floor(W / 3) + 16 cycles of its turn end or arrival, W being QUANTUM + MAX_WORDS - 1 of the other input, with MAX_WORDS of 2 to 3, quanta of MAX_WORDS to 4 and the output open and ready
+     - BMC, 36 cycles
+   * - ``mlg_rtr_output_hold``
+     - ``rout_tvalid`` never falls and ``rout_tdata``, ``rout_tuser`` and ``rout_tlast`` never change while ``rout_tvalid`` is high and ``rout_tready`` low, through a flush and a disable, with the real TMR output register and free scheduler, ring and configuration
+     - k-induction, k = 4
 
 No false absence with the real memory is proved in one job for one band (``mlg_presence_memory``), and for every band in two parts: the memory keeps grant order with every requester in play, and learning control never loses a live signature against a memory that keeps it. Every legal slot table meets the spacing that the service jobs assume, because the legal rules are stricter. The simulation forms of the properties are in ``dv/assert/`` and run in the memory, learning control and scrubber unit tests and in every top-level test. The compressor's proofs have theirs in the packer and packet unit checkers, which run in ``tb_cmp_coder`` and ``tb_cmp_packet``. There the packer's words are compared with every bit of the tile's code, and the packet unit's code words with every word of its good tiles, so a changed word must end in a poisoned packet.
+
+The router's jobs have their simulation forms in ``mlg_rtr_props_chk.sv`` (ring ownership and write-backs, the order of packets and words at every output, the release and sweep bounds and the service bound), in ``mlg_rtr_queue_chk.sv`` (places) and in ``mlg_rtr_output_chk.sv`` (the hold of the presented word). They run in every router harness test on both builds, and the queue, ring and output checkers also in ``tb_rtr_input``, ``tb_rtr_input_small`` and ``tb_rtr_output``. The order checker keeps what each ingest wrote to its ring, so a word that leaves changed must end in a poisoned packet, and an entry may leave unsent by one of its outputs only after that output was closed.
 
 Lossless tile compressor
 ------------------------
