@@ -256,14 +256,14 @@ module mlg_rtr_order_props_chk #(
     parameter int OUT = 2,
     parameter int AW  = 9
 ) (
-    input logic             clk,
-    input logic             rst_n,
-    input logic [  OUT-1:0] out_closed,
-    input logic [ 32*OUT-1:0] rout_tdata,
-    input logic [2*OUT-1:0] rout_tuser,
-    input logic [  OUT-1:0] rout_tlast,
-    input logic [  OUT-1:0] rout_tvalid,
-    input logic [  OUT-1:0] rout_tready
+    input logic              clk,
+    input logic              rst_n,
+    input logic [   OUT-1:0] out_closed,
+    input logic [32*OUT-1:0] rout_tdata,
+    input logic [ 2*OUT-1:0] rout_tuser,
+    input logic [   OUT-1:0] rout_tlast,
+    input logic [   OUT-1:0] rout_tvalid,
+    input logic [   OUT-1:0] rout_tready
 );
 
   localparam int DEPTH = 16;
@@ -293,7 +293,7 @@ module mlg_rtr_order_props_chk #(
   for (genvar o = 0; o < OUT; o++) begin : g_front
     assign front_input[o] = g_output[o].u_output.out_front_input;
     assign front_index[o] = g_output[o].u_output.out_front_index;
-    assign new_start[o] = rout_tvalid[o] && rout_tuser[2*o] && !held_q[o];
+    assign new_start[o]   = rout_tvalid[o] && rout_tuser[2*o] && !held_q[o];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -333,7 +333,8 @@ module mlg_rtr_order_props_chk #(
         for (int e = 0; e < DEPTH; e++) begin
           closed_since_q[i][e] <= closed_since_q[i][e] | out_closed;
           for (int o = 0; o < OUT; o++) begin
-            if (new_start[o] && front_input[o] == 2'(i) && front_index[o] == 4'(e)) sent_q[i][e][o] <= 1'b1;
+            if (new_start[o] && front_input[o] == 2'(i) && front_index[o] == 4'(e))
+              sent_q[i][e][o] <= 1'b1;
           end
         end
         if (push) begin
@@ -387,7 +388,7 @@ module mlg_rtr_order_props_chk #(
 
     // Push number of the last packet started from each input
     logic [IN-1:0] started_q;
-    logic [31:0] last_order_q[IN];
+    logic [  31:0] last_order_q[IN];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin

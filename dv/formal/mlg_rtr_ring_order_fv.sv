@@ -77,27 +77,27 @@ module mlg_rtr_walk #(
     input  logic                                   rst_n,
     input  logic                                   slot_phase,
     input  logic                                   ing_wr_en,
-    input  logic [                RTR_RING_ADDR_W-1:0] ing_wr_addr,
-    input  logic [                             71:0] ing_wr_data,
-    input  logic [                  RTR_OUTPUTS-1:0] out_rd_en,
+    input  logic [            RTR_RING_ADDR_W-1:0] ing_wr_addr,
+    input  logic [                           71:0] ing_wr_data,
+    input  logic [                RTR_OUTPUTS-1:0] out_rd_en,
     input  logic [RTR_OUTPUTS*RTR_RING_ADDR_W-1:0] out_rd_addr,
-    input  logic [                  RTR_OUTPUTS-1:0] out_fix_en,
+    input  logic [                RTR_OUTPUTS-1:0] out_fix_en,
     input  logic [RTR_OUTPUTS*RTR_RING_ADDR_W-1:0] out_fix_addr,
-    input  logic [               RTR_OUTPUTS*72-1:0] out_fix_data,
-    input  logic [                RTR_OUTPUTS*4-1:0] out_fix_index,
-    input  logic [                             15:0] que_entry_valid,
-    input  logic [             16*RTR_RING_ADDR_W-1:0] que_entry_start,
-    input  logic [                          16*9-1:0] que_entry_length,
-    input  logic [                              3:0] que_release_index,
+    input  logic [             RTR_OUTPUTS*72-1:0] out_fix_data,
+    input  logic [              RTR_OUTPUTS*4-1:0] out_fix_index,
+    input  logic [                           15:0] que_entry_valid,
+    input  logic [         16*RTR_RING_ADDR_W-1:0] que_entry_start,
+    input  logic [                       16*9-1:0] que_entry_length,
+    input  logic [                            3:0] que_release_index,
     output logic                                   ram_wr_en,
-    output logic [                RTR_RING_ADDR_W-1:0] ram_wr_addr,
-    output logic [                             71:0] ram_wr_data,
+    output logic [            RTR_RING_ADDR_W-1:0] ram_wr_addr,
+    output logic [                           71:0] ram_wr_data,
     output logic                                   ram_rd_en,
-    output logic [                RTR_RING_ADDR_W-1:0] ram_rd_addr,
-    input  logic [                             71:0] ram_rd_data,
-    output logic [                              1:0] wlk_corrected,
+    output logic [            RTR_RING_ADDR_W-1:0] ram_rd_addr,
+    input  logic [                           71:0] ram_rd_data,
+    output logic [                            1:0] wlk_corrected,
     output logic                                   wlk_poison_set,
-    output logic [                              3:0] wlk_poison_index
+    output logic [                            3:0] wlk_poison_index
 );
   assign ram_wr_en        = ing_wr_en;
   assign ram_wr_addr      = ing_wr_addr;
@@ -398,8 +398,7 @@ module mlg_rtr_ring_order_fv #(
   // The queue leaves reset empty with its ring pointers and indices at any
   // place, as after any number of packets, so that the bound covers every
   // place of the two laps that the pointers' wrap bit tells apart
-  defparam u_queue.u_ring.FREE_RESET = 1;
-  defparam u_queue.u_indices.FREE_RESET = 1;
+  defparam u_queue.u_ring.FREE_RESET = 1; defparam u_queue.u_indices.FREE_RESET = 1;
   always_comb begin
     if (fv_second) begin
       assume (u_queue.que_start_ptr == u_queue.que_wr_ptr);
