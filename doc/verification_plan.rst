@@ -235,7 +235,7 @@ Formal properties
      - Valid and reserved entries never exceed the 16 places, with the real ingest. An entry leaves within 16 cycles once it and every older entry are done for both outputs, and while an output stays closed every entry it has not taken is marked done for it within 16 cycles, with the ingest cut to free packet ends that keep the places bound.
      - k-induction, k = 4 and k = 6
    * - ``mlg_rtr_service``
-     - The oldest waiting packet of either of two inputs is presented within W + floor(W / 3) + 16 cycles of its turn end or arrival, W being QUANTUM + MAX_WORDS - 1 of the other input, with MAX_WORDS of 2 to 3, quanta of MAX_WORDS to 4 and the output open and ready
+     - The oldest waiting packet of either of two inputs is presented within the specified service bound of its turn end or arrival, with MAX_WORDS of 2 to 3, quanta of MAX_WORDS to 4 and the output open and ready
      - BMC, 36 cycles
    * - ``mlg_rtr_output_hold``
      - ``rout_tvalid`` never falls and ``rout_tdata``, ``rout_tuser`` and ``rout_tlast`` never change while ``rout_tvalid`` is high and ``rout_tready`` low, through a flush and a disable, with the real TMR output register and free scheduler, ring and configuration

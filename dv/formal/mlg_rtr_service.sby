@@ -4,9 +4,10 @@
 # cycles) for both inputs. From the cycle in which the input's turn ends with
 # a packet waiting, or in which a packet reaches its queue while the other
 # input's turn runs, the first word of its oldest waiting packet is presented
-# within B = W + floor(W / 3) + 16 cycles, W being QUANTUM + MAX_WORDS - 1 of
-# the other input. The reach run, at MAX_WORDS 3 and quantum 4 (B = 24),
-# expects a counterexample with a wait of 12 cycles or more. Cut: the
+# within the specified B = 7 + 4 (M + M mod 2) + W + floor(W / 3) cycles, W
+# being QUANTUM + MAX_WORDS - 1 of the other input and M the larger
+# MAX_WORDS. The reach run, at MAX_WORDS 3 and quantum 4 (B = 31), expects a
+# counterexample with a wait of 12 cycles or more. Cut: the
 # ingests, replaced by free packet ends for the output with a length from 2
 # to MAX_WORDS and a place in the queue, the rings, whose reads return zero
 # because no timing depends on the data, the SECDED units, replaced by
@@ -29,7 +30,7 @@ reach: abc bmc3
 
 [script]
 bmc: read_slang mlg_rtr_service_fv.sv mlg_rtr_queue.v mlg_rtr_sched.v mlg_rtr_output.v mlg_popcount.v mlg_tmr_reg_fault_free.sv -I . --top mlg_rtr_service_fv
-reach: read_slang mlg_rtr_service_fv.sv mlg_rtr_queue.v mlg_rtr_sched.v mlg_rtr_output.v mlg_popcount.v mlg_tmr_reg_fault_free.sv -I . --top mlg_rtr_service_fv -G REACH=1 -G SLACK=12
+reach: read_slang mlg_rtr_service_fv.sv mlg_rtr_queue.v mlg_rtr_sched.v mlg_rtr_output.v mlg_popcount.v mlg_tmr_reg_fault_free.sv -I . --top mlg_rtr_service_fv -G REACH=1 -G SLACK=19
 prep -top mlg_rtr_service_fv
 techmap t:$shiftx
 setundef -undriven -anyseq

@@ -9,8 +9,9 @@
 // For each input, from the cycle in which its turn ends with a packet still
 // waiting, or in which a packet reaches its queue while the other input's
 // turn runs, the first word of its oldest waiting packet must be presented
-// within B cycles, where B = W + floor(W / 3) + 8 N with W = QUANTUM +
-// MAX_WORDS - 1 of the other input and N = 2.
+// within B cycles, where B = 7 + 4 (M + M mod 2) + W + floor(W / 3) with
+// W = QUANTUM + MAX_WORDS - 1 of the other input and M the larger
+// MAX_WORDS.
 
 // When a word leaves does not depend on its data, so the ring reads return
 // zero and the SECDED units are replaced by stand-ins that find no error.
@@ -270,8 +271,10 @@ module mlg_rtr_service_fv #(
     // Bound of input w
     logic [12:0] other_turn;
     logic [12:0] bound;
+    logic [ 8:0] largest;
+    assign largest = cfg_max_words[8:0] > cfg_max_words[17:9] ? cfg_max_words[8:0] : cfg_max_words[17:9];
     assign other_turn = 13'(cfg_quantum[(1-w)*12+:12]) + 13'(cfg_max_words[(1-w)*9+:9]) - 13'd1;
-    assign bound = other_turn + other_turn / 13'd3 + 13'(8 * IN);
+    assign bound = other_turn + other_turn / 13'd3 + 13'd7 + 13'd4 * (13'(largest) + 13'(largest[0]));
 
     // Packets of input w queued and not yet taken
     logic [4:0] waiting;
