@@ -39,9 +39,9 @@ Checks not run or not complete
    * - Compressor packer and first word
      - ``mlg_cmp_packer_bits`` assumes one reset, pieces of 1 to 64 bits and at most 3168 code bits per tile, so the cut of a longer tile is proved only in simulation. ``mlg_cmp_first_word`` proves the packet unit's share of the first-word bound, 6 cycles from the packer's good end, with the ring array cut and one reset assumed. The whole 40-cycle bound from the tile's last beat on ``mlg_cmp_core`` is not proved.
    * - Router ring order
-     - ``mlg_rtr_ring_order`` is bounded to 18 cycles with one input and one output at a ring of 4 ring words (``RTR_RING_ADDR_W`` of 2), MAX_WORDS of 2 to 4 and an empty route table. The queue leaves reset empty with its ring pointers and indices at any place, so the bound covers packets that run past the end of the ring in either lap of the pointers' wrap bit, and its reach run sends such a packet. Two whole laps of the ring from one start are not covered and no unbounded proof exists. A bound of 20 cycles was still at step 19 after nearly nine minutes on the loaded machine. An unbounded attempt on the ownership of ring words alone (ingest and queue with free outputs, k-induction) still had counterexamples to induction in the ingest's framing pipeline when it was stopped, so it is not in the job. The ring array is cut, the SECDED units are stand-ins that find no error and the walk is reduced to its port arbitration, so ring errors and write-backs are not proved. Two outputs, multicast, closing and flushing are not in this proof. In simulation ``mlg_rtr_order_props_chk`` checks the order of packets and words at every output on both builds, including closing and flushing.
+     - ``mlg_rtr_ring_order`` is bounded to 18 cycles with one input and one output at a ring of 4 ring words (``RTR_RING_ADDR_W`` of 2), MAX_WORDS of 2 to 4 and an empty route table. The queue leaves reset empty with its ring pointers and indices at any place, so the bound covers packets that run past the end of the ring in either lap of the pointers' wrap bit, and its reach run sends such a packet. Two whole laps of the ring from one start are not covered and no unbounded proof exists. The job takes 93 s at a machine load near 10 and took up to 356 s near 25 (``make build/formal/mlg_rtr_ring_order.result``). A bound of 20 cycles was still at step 19 after nearly nine minutes on the loaded machine. An unbounded attempt on the ownership of ring words alone (ingest and queue with free outputs, k-induction with lemmas on the ring pointers, the entries, the room limits and the ingest's framing) was stopped with the solver still working on the induction step, so it is not in the job. The ring array is cut, the SECDED units are stand-ins that find no error and the walk is reduced to its port arbitration, so ring errors and write-backs are not proved. Two outputs, multicast, closing and flushing are not in this proof. In simulation ``mlg_rtr_order_props_chk`` checks the order of packets and words at every output on both builds, including closing and flushing.
    * - Router service bound
-     - ``mlg_rtr_service`` is bounded to 36 cycles for two inputs and one output, with MAX_WORDS of 2 to 3, quanta of MAX_WORDS to 4, the ingests cut to free packet ends and the output always open and ready. Waits that start late in the bound are checked only in part. The bound checked is the specified B. The reach run shows a wait of 12 cycles against B = 31 at the largest settings, so how close the design comes to B is not known. Ring reads return zero and the SECDED units are stand-ins that find no error, because no timing depends on the data. The job took from 388 s to 567 s with the machine's load between 20 and 30 (``make build/formal/mlg_rtr_service.result``), which leaves less margin to its time limit of 900 s than the other router jobs. No unbounded proof was attempted. The simulation checker starts the wait at the first take of another input, a few cycles after the turn end that the specification counts from.
+     - ``mlg_rtr_service`` is bounded to 36 cycles for two inputs and one output, with MAX_WORDS of 2 to 3, quanta of MAX_WORDS to 4, the ingests cut to free packet ends and the output always open and ready. Waits that start late in the bound are checked only in part. The bound checked is the specified B. The reach run shows a wait of 12 cycles against B = 31 at the largest settings, so how close the design comes to B is not known. Ring reads return zero and the SECDED units are stand-ins that find no error, because no timing depends on the data. The job takes 290 s at a machine load near 10 and took up to 567 s near 25 (``make build/formal/mlg_rtr_service.result``), which leaves less margin to its time limit of 900 s than the other router jobs. No unbounded proof was attempted. The simulation checker starts the wait at the first take of another input, a few cycles after the turn end that the specification counts from.
    * - Router queue
      - ``mlg_rtr_queue_bound`` proves the places bound unbounded with the real ingest, and the release and close-sweep bounds unbounded with the ingest cut to free packet ends that keep the places bound. Done marks of an output are assumed only for entries it has taken, and MAX_WORDS changes only while the input is disabled and empty.
    * - Router TMR in the proofs
