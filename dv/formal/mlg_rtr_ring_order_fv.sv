@@ -68,7 +68,9 @@ endmodule
 
 // Without errors the walk writes nothing back and its reads go unused, so
 // it is replaced by the port arbitration alone: port A takes the ingest's
-// writes and port B the output's reads in its slot phase.
+// writes and port B the output's reads in its slot phase. The read
+// candidates only steer the walk's own write-backs, so they are taken and
+// left unused.
 module mlg_rtr_walk #(
     parameter RTR_OUTPUTS = 1,
     parameter RTR_RING_ADDR_W = 9
@@ -81,6 +83,8 @@ module mlg_rtr_walk #(
     input  logic [                           71:0] ing_wr_data,
     input  logic [                RTR_OUTPUTS-1:0] out_rd_en,
     input  logic [RTR_OUTPUTS*RTR_RING_ADDR_W-1:0] out_rd_addr,
+    input  logic [                RTR_OUTPUTS-1:0] out_rd_candidate,
+    input  logic [RTR_OUTPUTS*RTR_RING_ADDR_W-1:0] out_rd_candidate_addr,
     input  logic [                RTR_OUTPUTS-1:0] out_fix_en,
     input  logic [RTR_OUTPUTS*RTR_RING_ADDR_W-1:0] out_fix_addr,
     input  logic [             RTR_OUTPUTS*72-1:0] out_fix_data,
