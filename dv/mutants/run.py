@@ -9,8 +9,10 @@ BUILD/<id>, and BUILD/results.tsv holds the table with its results filled in.
 
 A survivor with a job file EQUIV/<id>.sby is checked against the design it
 came from. The job gets the files of EQUIV, the original RTL file, the
-mutated one with its module renamed to <module>_mutant, and the includes,
-and the row counts as equivalent if the job passes.
+mutated one with its module renamed to <module>_mutant, the includes and
+any sources listed in EQUIV/<id>.f, and the row counts as equivalent if the
+job passes. It runs in BUILD/<id>/equiv, so the other sources of the test
+are also found in the folder above.
 """
 
 import argparse
@@ -228,6 +230,11 @@ def prove(row, folder, job, args):
         for name in os.listdir(source):
             shutil.copy2(os.path.join(source, name), work)
     shutil.copy2(row["file"], work)
+    extra = os.path.join(EQUIV_DIR, row["id"] + ".f")
+    if os.path.exists(extra):
+        for path in (line.split("//")[0].strip() for line in open(extra)):
+            if path:
+                shutil.copy2(path, work)
     module = os.path.splitext(os.path.basename(row["file"]))[0]
     text = open(os.path.join(folder, row["file"])).read()
     text = re.sub(r"^module\s+{}\b".format(module), "module {}_mutant".format(module), text, count=1, flags=re.M)
