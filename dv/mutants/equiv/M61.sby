@@ -1,0 +1,48 @@
+# Mutant M61 against the walk it was taken from, in the default build. The
+# equiv task compares the two walks for 24 cycles with resets free after
+# the first, assuming no valid queue entry in the first four cycles after a
+# reset, and the window task proves that on the ingest and queue. The cover
+# tasks show the mutant's extra find and the first valid entry.
+[tasks]
+equiv
+window
+cover_equiv
+cover_window
+
+[options]
+equiv: mode bmc
+equiv: depth 24
+window: mode bmc
+window: depth 8
+cover_equiv: mode cover
+cover_equiv: depth 12
+cover_window: mode cover
+cover_window: depth 8
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+equiv: read_slang -G QUIET_CYCLES=4 mlg_mutant_walk_fv.sv mlg_rtr_walk.v mlg_rtr_walk_mutant.v mlg_secded_enc.v mlg_secded_dec.v --top mlg_mutant_walk_fv
+cover_equiv: read_slang -G QUIET_CYCLES=4 mlg_mutant_walk_fv.sv mlg_rtr_walk.v mlg_rtr_walk_mutant.v mlg_secded_enc.v mlg_secded_dec.v --top mlg_mutant_walk_fv
+window: read_slang mlg_mutant_m61_window_fv.sv mlg_rtr_ingest.v mlg_rtr_queue.v mlg_tmr_reg.v mlg_tmr_copy.v mlg_secded_enc.v mlg_popcount.v --top mlg_mutant_m61_window_fv
+cover_window: read_slang mlg_mutant_m61_window_fv.sv mlg_rtr_ingest.v mlg_rtr_queue.v mlg_tmr_reg.v mlg_tmr_copy.v mlg_secded_enc.v mlg_popcount.v --top mlg_mutant_m61_window_fv
+equiv: prep -top mlg_mutant_walk_fv
+cover_equiv: prep -top mlg_mutant_walk_fv
+window: prep -top mlg_mutant_m61_window_fv
+cover_window: prep -top mlg_mutant_m61_window_fv
+setundef -anyseq
+
+[files]
+mlg_mutant_walk_fv.sv
+mlg_mutant_m61_window_fv.sv
+mlg_rtr_walk.v
+mlg_rtr_walk_mutant.v
+mlg_rtr_ingest.v
+mlg_rtr_queue.v
+mlg_popcount.v
+../rtl/mlg_tmr_reg.v
+../rtl/mlg_tmr_copy.v
+../rtl/mlg_secded_enc.v
+../rtl/mlg_secded_dec.v
+mlg_rtr_params.vh
