@@ -315,6 +315,57 @@ Each test runs on the default build as ``NAME_rtr`` and on the small build as ``
    * - Every single error corrected and every double error poisoned with upsets every 10,000 cycles
      - ``upset_rate_rtr`` and ``upset_rate_rtr_small``
 
+The router's rows of the mutation table are M57 to M70, seven in control logic and seven in the datapath, drawn from the ingest, queue, scheduler, output, walk and host. Each is a deliberate one-line bug that ``make mutants`` applies to a copy of its RTL file, and the unit test named in the row must fail on that copy. Ten are caught by their test. The other four cannot change what the router does, and each is proved equivalent by a SymbiYosys job in ``dv/mutants/equiv/`` that runs the mutant beside the original from reset for 24 cycles, with later resets free. No router row is waived.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - Result
+   * - M57
+     - The walk's active flag set by reset
+     - Caught by ``tb_rtr_output``
+   * - M58
+     - The read address of the unused output slot all ones, in the small build
+     - Equivalent, because that slot's read enable is tied low
+   * - M59
+     - The winning route's permit bit defaulting to set
+     - Equivalent, because the bit is read only after a route matched, and the match has overwritten it
+   * - M60
+     - The queue index of an unused input slot all ones, in builds with fewer than four inputs
+     - Equivalent, because a choice is loaded only for an input whose head is valid
+   * - M61
+     - The walk's stage 1 valid set by reset
+     - Equivalent in the router. The walk then checks one word that it never read, but a find counts or poisons only through a valid queue entry, and the same job proves that the ingest and queue hold none in the first four cycles after a reset. The first entry can be valid six cycles after it.
+   * - M62
+     - The reset condition of an output's done bits inverted
+     - Caught by ``tb_rtr_output``
+   * - M63
+     - The generate condition of an output's used ring inverted
+     - Caught by ``tb_rtr_output``
+   * - M64
+     - The queue's next packet start pointer stuck at all ones
+     - Caught by ``tb_rtr_input`` (watchdog)
+   * - M65
+     - An output's registered ring word stuck at all ones
+     - Caught by ``tb_rtr_output``
+   * - M66
+     - The entry index of an output's write-back report stuck at zero
+     - Caught by ``tb_rtr_output``
+   * - M67
+     - The walk's entry loaded as all ones instead of the queue's release index
+     - Caught by ``tb_rtr_output``
+   * - M68
+     - The read word of the global TMR_FIXES counter stuck at all ones
+     - Caught by ``tb_rtr_host``
+   * - M69
+     - The unrouted verdict coded as the next verdict
+     - Caught by ``tb_rtr_input`` (watchdog)
+   * - M70
+     - An output's view of one ring's read word stuck at all ones
+     - Caught by ``tb_rtr_output``
+
 Payload system test
 -------------------
 
