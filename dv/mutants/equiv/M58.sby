@@ -1,8 +1,5 @@
-# Mutant M58 against the walk it was taken from, in the small build, the
-# only one with an unused output slot. The bmc task compares the two walks
-# for 24 cycles with resets free after the first, and the cover task shows
-# walk reads in the unused slot's phase, where the mutated address would
-# be chosen if its read enable were not tied low.
+# Mutant M58, the unused output slot's read address, beside its walk in
+# the small build, the only one with that slot
 [tasks]
 bmc
 cover

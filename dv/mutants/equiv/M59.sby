@@ -1,7 +1,4 @@
-# Mutant M59 against the ingest it was taken from, in the default build.
-# The bmc task compares the two ingests for 24 cycles with resets free
-# after the first, and the cover task shows pushes and both route drops,
-# where the winner's permit bit is read.
+# Mutant M59, the default of the winning route's permit bit, beside its ingest
 [tasks]
 bmc
 cover

@@ -1,8 +1,5 @@
-# Mutant M60 against the scheduler it was taken from, with two inputs as in
-# the small build and with three as in the unit test, the builds that have
-# unused input slots. Each bmc task compares the two schedulers for 24
-# cycles with resets free after the first, and the cover task shows that
-# choices are made.
+# Mutant M60, an unused input slot's queue index, beside its scheduler with
+# two inputs (small build) and three (unit test)
 [tasks]
 bmc_two
 bmc_three

@@ -1,8 +1,5 @@
-# Mutant M61 against the walk it was taken from, in the default build. The
-# equiv task compares the two walks for 24 cycles with resets free after
-# the first, assuming no valid queue entry in the first four cycles after a
-# reset, and the window task proves that on the ingest and queue. The cover
-# tasks show the mutant's extra find and the first valid entry.
+# Mutant M61, the walk's stage 1 valid set by reset, beside its walk, with
+# the quiet cycles it relies on proved on the ingest and queue
 [tasks]
 equiv
 window

@@ -1,9 +1,4 @@
-// Mutant M61, the reset value of the walk's stage 1 valid, checks one word
-// after every reset that it never read. Its find can only count or poison
-// through a valid queue entry, and here we prove that the queue has none in
-// the first four cycles after a reset, before the ingest's first push. Only
-// the first cycle is reset, and every other register starts free, which
-// stands for any later reset too.
+// No valid queue entry in the first four cycles after a reset
 module mlg_mutant_m61_window_fv #(
     parameter int RTR_OUTPUTS = 2,
     parameter int RTR_RING_ADDR_W = 9
@@ -150,6 +145,8 @@ module mlg_mutant_m61_window_fv #(
       .que_tmr_fixes     ()
   );
 
+  // Only the first cycle is reset. Every other register starts free, which
+  // stands for any later reset.
   logic fv_first = 1'b1;
   always_ff @(posedge clk) fv_first <= 1'b0;
   always_comb if (fv_first) assume (!rst_n);

@@ -1,8 +1,4 @@
-// Equivalence of a router ingest mutant with the ingest it was taken from
-//
-// Both copies see the same inputs and are reset in the first cycle, and
-// reset is free after it. A push's length and destinations and a ring
-// write's address and data are compared only while they are enabled.
+// A router ingest mutant beside the ingest it was taken from
 module mlg_mutant_rtr_ingest_fv #(
     parameter int RTR_OUTPUTS = 2,
     parameter int RTR_RING_ADDR_W = 9
@@ -143,6 +139,7 @@ module mlg_mutant_rtr_ingest_fv #(
   always_ff @(posedge clk) fv_first <= 1'b0;
   always_comb if (fv_first) assume (!rst_n);
 
+  // Push and write payloads only while enabled
   always_comb begin
     if (!fv_first) begin
       assert (gold.tready == mutant.tready);

@@ -1,8 +1,4 @@
-// Equivalence of a scheduler mutant with the scheduler it was taken from
-//
-// Both copies see the same inputs and are reset in the first cycle, and
-// reset is free after it. The choice fields are compared only while the
-// choice is valid.
+// A scheduler mutant beside the scheduler it was taken from
 module mlg_mutant_sched_fv #(
     parameter int RTR_INPUTS = 2,
     parameter int RTR_RING_ADDR_W = 8
@@ -107,6 +103,7 @@ module mlg_mutant_sched_fv #(
   always_ff @(posedge clk) fv_first <= 1'b0;
   always_comb if (fv_first) assume (!rst_n);
 
+  // Choice fields only while the choice is valid
   always_comb begin
     if (!fv_first) begin
       assert (gold.take == mutant.take);

@@ -1,10 +1,4 @@
-// Equivalence of a walk mutant with the walk it was taken from
-//
-// Both copies see the same inputs and are reset in the first cycle, and
-// reset is free after it. A payload is compared only while its enable is
-// high, because unreset registers start with unrelated values in the two
-// copies. With QUIET_CYCLES above zero we assume no valid queue entry in
-// that many cycles after a reset, which the router's queue ensures.
+// A walk mutant beside the walk it was taken from
 module mlg_mutant_walk_fv #(
     parameter int RTR_OUTPUTS = 2,
     parameter int RTR_RING_ADDR_W = 9,
@@ -135,7 +129,9 @@ module mlg_mutant_walk_fv #(
   always_ff @(posedge clk) fv_first <= 1'b0;
   always_comb if (fv_first) assume (!rst_n);
 
-  // Cycles since reset, counted as in mlg_mutant_m61_window_fv
+  // The router's queue holds no valid entry for QUIET_CYCLES cycles after a
+  // reset, which mlg_mutant_m61_window_fv proves for four. The age is
+  // counted there in the same way.
   logic [2:0] fv_age = 3'd0;
   always_ff @(posedge clk) begin
     if (!rst_n) fv_age <= 3'd0;
@@ -143,6 +139,8 @@ module mlg_mutant_walk_fv #(
   end
   always_comb if (fv_age < QUIET_CYCLES) assume (que_entry_valid == '0);
 
+  // Payloads only while enabled, because unreset registers start apart in
+  // the two copies
   always_comb begin
     if (!fv_first) begin
       assert (gold.ram_wr_en == mutant.ram_wr_en);
