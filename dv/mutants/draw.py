@@ -4,7 +4,8 @@
 Run from the repository root. The first draw writes the table and later
 draws only append to it (--control, --datapath). --remove moves a row that
 does not build or whose line is gone to the removed list and draws its
-replacement of the same class.
+replacement of the same class, from the files that --files and --rtl-list
+name.
 """
 
 import argparse
@@ -466,7 +467,7 @@ def main():
             sys.exit("--remove needs a row of the table and --reason")
         gone[0]["result"] = args.reason
         write_table(args.table, [r for r in rows if r is not gone[0]], removed + gone)
-        add_rows(args.table, {gone[0]["class"]: 1}, args.seed, rtl_list=args.rtl_list)
+        add_rows(args.table, {gone[0]["class"]: 1}, args.seed, args.files, args.rtl_list)
     elif os.path.exists(args.table):
         sys.exit("{} exists; later draws only add rows (--control, --datapath)".format(args.table))
     else:
