@@ -20,8 +20,8 @@ cover_window: depth 8
 smtbmc bitwuzla
 
 [script]
-equiv: read_slang -G QUIET_CYCLES=4 mlg_mutant_walk_fv.sv mlg_rtr_walk.v mlg_rtr_walk_mutant.v mlg_secded_enc.v mlg_secded_dec.v --top mlg_mutant_walk_fv
-cover_equiv: read_slang -G QUIET_CYCLES=4 mlg_mutant_walk_fv.sv mlg_rtr_walk.v mlg_rtr_walk_mutant.v mlg_secded_enc.v mlg_secded_dec.v --top mlg_mutant_walk_fv
+equiv: read_slang -G QUIET_CYCLES=4 -G ROW=61 mlg_mutant_walk_fv.sv mlg_rtr_walk.v mlg_rtr_walk_mutant.v mlg_secded_enc.v mlg_secded_dec.v --top mlg_mutant_walk_fv
+cover_equiv: read_slang -G QUIET_CYCLES=4 -G ROW=61 mlg_mutant_walk_fv.sv mlg_rtr_walk.v mlg_rtr_walk_mutant.v mlg_secded_enc.v mlg_secded_dec.v --top mlg_mutant_walk_fv
 window: read_slang mlg_mutant_m61_window_fv.sv mlg_rtr_ingest.v mlg_rtr_queue.v mlg_tmr_reg.v mlg_tmr_copy.v mlg_secded_enc.v mlg_popcount.v --top mlg_mutant_m61_window_fv
 cover_window: read_slang mlg_mutant_m61_window_fv.sv mlg_rtr_ingest.v mlg_rtr_queue.v mlg_tmr_reg.v mlg_tmr_copy.v mlg_secded_enc.v mlg_popcount.v --top mlg_mutant_m61_window_fv
 equiv: prep -top mlg_mutant_walk_fv

@@ -1,4 +1,4 @@
-// No valid queue entry in the first four cycles after a reset
+// No valid queue entry during a reset and in the four cycles after it
 module mlg_mutant_m61_window_fv #(
     parameter int RTR_OUTPUTS = 2,
     parameter int RTR_RING_ADDR_W = 9
@@ -158,7 +158,7 @@ module mlg_mutant_m61_window_fv #(
     else if (fv_age != 3'd7) fv_age <= fv_age + 3'd1;
   end
 
-  always_comb if (fv_age < 3'd4) assert (que_entry_valid == '0);
+  always_comb if (!rst_n || fv_age < 3'd4) assert (que_entry_valid == '0);
 
   // Entries do become valid, the first at an age of six
   always_comb cover (fv_age == 3'd6 && que_entry_valid != '0);

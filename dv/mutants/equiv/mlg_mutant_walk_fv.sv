@@ -2,7 +2,8 @@
 module mlg_mutant_walk_fv #(
     parameter int RTR_OUTPUTS = 2,
     parameter int RTR_RING_ADDR_W = 9,
-    parameter int QUIET_CYCLES = 0
+    parameter int QUIET_CYCLES = 0,
+    parameter int ROW = 0
 ) (
     clk,
     rst_n,
@@ -129,15 +130,17 @@ module mlg_mutant_walk_fv #(
   always_ff @(posedge clk) fv_first <= 1'b0;
   always_comb if (fv_first) assume (!rst_n);
 
-  // The router's queue holds no valid entry for QUIET_CYCLES cycles after a
-  // reset, which mlg_mutant_m61_window_fv proves for four. The age is
-  // counted there in the same way.
+  // The router's queue holds no valid entry during a reset and for
+  // QUIET_CYCLES cycles after it, which mlg_mutant_m61_window_fv proves for
+  // four. The age is counted there in the same way.
   logic [2:0] fv_age = 3'd0;
   always_ff @(posedge clk) begin
     if (!rst_n) fv_age <= 3'd0;
     else if (fv_age != 3'd7) fv_age <= fv_age + 3'd1;
   end
-  always_comb if (fv_age < QUIET_CYCLES) assume (que_entry_valid == '0);
+  always_comb begin
+    if (QUIET_CYCLES > 0 && (!rst_n || fv_age < QUIET_CYCLES)) assume (que_entry_valid == '0);
+  end
 
   // Payloads only while enabled, because unreset registers start apart in
   // the two copies
@@ -164,8 +167,8 @@ module mlg_mutant_walk_fv #(
     cover (slot_phase && gold.ram_rd_en && !out_rd_en[OUT-1]);
   end
 
-  // A mutant that checks a word it never read does so in the quiet cycles
-  if (QUIET_CYCLES > 0) begin : g_quiet_cover
+  // The rows that differ after reset do so in the quiet cycles
+  if (ROW == 61) begin : g_cover_m61
     always_comb begin
       cover (u_mutant.wlk_double_s3 && !u_gold.wlk_double_s3);
       cover (u_mutant.wlk_single_s3 && !u_gold.wlk_single_s3);
