@@ -1,12 +1,9 @@
-// Deficit round robin over the inputs for one output. The queue heads are
-// registered, and whenever the choice register is empty and the output is
-// open we take one head in the next cycle: the turn input's head while it
-// fits its deficit, else the head of the next input in order that has a
-// packet waiting, which starts a new turn and adds its quantum to what that
-// input kept from its last turn. An input whose queue still passes over
-// other outputs' entries has a packet pending but no head yet, and then we
-// wait for it rather than skip its turn. The choice waits in the register
-// until the output starts or abandons it.
+// Deficit round robin over the inputs for one output. We register the queue
+// heads and, when the choice register is empty and the output is open, take
+// the turn input's head while it fits its deficit, or else start the next
+// waiting input's turn by adding its quantum to what it kept. An input whose
+// queue still passes over other outputs' entries has a packet pending but no
+// head yet, and we wait for it rather than skip its turn.
 module mlg_rtr_sched #(
     parameter RTR_INPUTS = 4,
     parameter RTR_RING_ADDR_W = 9
@@ -144,11 +141,10 @@ module mlg_rtr_sched #(
   reg [SETTLE_W-1:0] sch_settle_r;
   wire sch_decide = ~sch_choice_valid & ~out_closed & (sch_settle_r == {SETTLE_W{1'b0}});
 
-  // Deficit of every input, and each input's head against it. The sums are
-  // formed per input, ahead of the choice, to keep the muxes out of the
-  // adders.
+  // Deficits, with the sums formed per input ahead of the choice
   wire [RTR_INPUTS*DEFICIT_W-1:0] sch_deficit_q;
   wire [RTR_MAX_INPUTS-1:0] sch_fits_all;
+  reg [RTR_INPUTS-1:0] sch_fits_r;
   wire [RTR_INPUTS*DEFICIT_W-1:0] sch_spent;
   wire [RTR_INPUTS*DEFICIT_W-1:0] sch_fresh;
 
@@ -166,7 +162,7 @@ module mlg_rtr_sched #(
           1'b0, cfg_quantum[input_index*RTR_QUANTUM_W+:RTR_QUANTUM_W]
         };
 
-        assign sch_fits_all[input_index] = sch_length <= sch_deficit;
+        assign sch_fits_all[input_index] = sch_fits_r[input_index];
         assign sch_spent[input_index*DEFICIT_W+:DEFICIT_W] = sch_deficit - sch_length;
 
         // A head longer than a fresh quantum cannot pass the register checks.
@@ -178,6 +174,22 @@ module mlg_rtr_sched #(
       end
     end
   endgenerate
+
+  // Fit of each head, compared as the head register takes it. A deficit
+  // changes only at a take, which is followed by a settle cycle, or at a
+  // turn end, after which no turn goes on, so the compare is never stale.
+  integer fit;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_fits_r <= {RTR_INPUTS{1'b0}};
+    end else begin
+      for (fit = 0; fit < RTR_INPUTS; fit = fit + 1) begin
+        sch_fits_r[fit] <= {{(DEFICIT_W - LENGTH_W) {1'b0}}, que_head_length[fit*LENGTH_W+:LENGTH_W]} <=
+            sch_deficit_q[fit*DEFICIT_W+:DEFICIT_W];
+      end
+    end
+  end
 
   // The turn goes on while the turn input's head fits its deficit, and waits
   // while that input has a packet pending but no head shown yet
