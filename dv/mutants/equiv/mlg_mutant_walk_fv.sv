@@ -13,6 +13,8 @@ module mlg_mutant_walk_fv #(
     ing_wr_data,
     out_rd_en,
     out_rd_addr,
+    out_rd_candidate,
+    out_rd_candidate_addr,
     out_fix_en,
     out_fix_addr,
     out_fix_data,
@@ -39,6 +41,8 @@ module mlg_mutant_walk_fv #(
   input logic [RTR_RING_W-1:0] ing_wr_data;
   input logic [OUT-1:0] out_rd_en;
   input logic [OUT*AW-1:0] out_rd_addr;
+  input logic [OUT-1:0] out_rd_candidate;
+  input logic [OUT*AW-1:0] out_rd_candidate_addr;
   input logic [OUT-1:0] out_fix_en;
   input logic [OUT*AW-1:0] out_fix_addr;
   input logic [OUT*RTR_RING_W-1:0] out_fix_data;
@@ -67,62 +71,66 @@ module mlg_mutant_walk_fv #(
       .RTR_OUTPUTS    (OUT),
       .RTR_RING_ADDR_W(AW)
   ) u_gold (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .slot_phase       (slot_phase),
-      .ing_wr_en        (ing_wr_en),
-      .ing_wr_addr      (ing_wr_addr),
-      .ing_wr_data      (ing_wr_data),
-      .out_rd_en        (out_rd_en),
-      .out_rd_addr      (out_rd_addr),
-      .out_fix_en       (out_fix_en),
-      .out_fix_addr     (out_fix_addr),
-      .out_fix_data     (out_fix_data),
-      .out_fix_index    (out_fix_index),
-      .que_entry_valid  (que_entry_valid),
-      .que_entry_start  (que_entry_start),
-      .que_entry_length (que_entry_length),
-      .que_release_index(que_release_index),
-      .ram_wr_en        (gold.ram_wr_en),
-      .ram_wr_addr      (gold.ram_wr_addr),
-      .ram_wr_data      (gold.ram_wr_data),
-      .ram_rd_en        (gold.ram_rd_en),
-      .ram_rd_addr      (gold.ram_rd_addr),
-      .ram_rd_data      (ram_rd_data),
-      .wlk_corrected    (gold.corrected),
-      .wlk_poison_set   (gold.poison_set),
-      .wlk_poison_index (gold.poison_index)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .slot_phase           (slot_phase),
+      .ing_wr_en            (ing_wr_en),
+      .ing_wr_addr          (ing_wr_addr),
+      .ing_wr_data          (ing_wr_data),
+      .out_rd_en            (out_rd_en),
+      .out_rd_addr          (out_rd_addr),
+      .out_rd_candidate     (out_rd_candidate),
+      .out_rd_candidate_addr(out_rd_candidate_addr),
+      .out_fix_en           (out_fix_en),
+      .out_fix_addr         (out_fix_addr),
+      .out_fix_data         (out_fix_data),
+      .out_fix_index        (out_fix_index),
+      .que_entry_valid      (que_entry_valid),
+      .que_entry_start      (que_entry_start),
+      .que_entry_length     (que_entry_length),
+      .que_release_index    (que_release_index),
+      .ram_wr_en            (gold.ram_wr_en),
+      .ram_wr_addr          (gold.ram_wr_addr),
+      .ram_wr_data          (gold.ram_wr_data),
+      .ram_rd_en            (gold.ram_rd_en),
+      .ram_rd_addr          (gold.ram_rd_addr),
+      .ram_rd_data          (ram_rd_data),
+      .wlk_corrected        (gold.corrected),
+      .wlk_poison_set       (gold.poison_set),
+      .wlk_poison_index     (gold.poison_index)
   );
 
   mlg_rtr_walk_mutant #(
       .RTR_OUTPUTS    (OUT),
       .RTR_RING_ADDR_W(AW)
   ) u_mutant (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .slot_phase       (slot_phase),
-      .ing_wr_en        (ing_wr_en),
-      .ing_wr_addr      (ing_wr_addr),
-      .ing_wr_data      (ing_wr_data),
-      .out_rd_en        (out_rd_en),
-      .out_rd_addr      (out_rd_addr),
-      .out_fix_en       (out_fix_en),
-      .out_fix_addr     (out_fix_addr),
-      .out_fix_data     (out_fix_data),
-      .out_fix_index    (out_fix_index),
-      .que_entry_valid  (que_entry_valid),
-      .que_entry_start  (que_entry_start),
-      .que_entry_length (que_entry_length),
-      .que_release_index(que_release_index),
-      .ram_wr_en        (mutant.ram_wr_en),
-      .ram_wr_addr      (mutant.ram_wr_addr),
-      .ram_wr_data      (mutant.ram_wr_data),
-      .ram_rd_en        (mutant.ram_rd_en),
-      .ram_rd_addr      (mutant.ram_rd_addr),
-      .ram_rd_data      (ram_rd_data),
-      .wlk_corrected    (mutant.corrected),
-      .wlk_poison_set   (mutant.poison_set),
-      .wlk_poison_index (mutant.poison_index)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .slot_phase           (slot_phase),
+      .ing_wr_en            (ing_wr_en),
+      .ing_wr_addr          (ing_wr_addr),
+      .ing_wr_data          (ing_wr_data),
+      .out_rd_en            (out_rd_en),
+      .out_rd_addr          (out_rd_addr),
+      .out_rd_candidate     (out_rd_candidate),
+      .out_rd_candidate_addr(out_rd_candidate_addr),
+      .out_fix_en           (out_fix_en),
+      .out_fix_addr         (out_fix_addr),
+      .out_fix_data         (out_fix_data),
+      .out_fix_index        (out_fix_index),
+      .que_entry_valid      (que_entry_valid),
+      .que_entry_start      (que_entry_start),
+      .que_entry_length     (que_entry_length),
+      .que_release_index    (que_release_index),
+      .ram_wr_en            (mutant.ram_wr_en),
+      .ram_wr_addr          (mutant.ram_wr_addr),
+      .ram_wr_data          (mutant.ram_wr_data),
+      .ram_rd_en            (mutant.ram_rd_en),
+      .ram_rd_addr          (mutant.ram_rd_addr),
+      .ram_rd_data          (ram_rd_data),
+      .wlk_corrected        (mutant.corrected),
+      .wlk_poison_set       (mutant.poison_set),
+      .wlk_poison_index     (mutant.poison_index)
   );
 
   // Reset in the first cycle and free after it
@@ -168,6 +176,9 @@ module mlg_mutant_walk_fv #(
   end
 
   // The rows that differ after reset do so in the quiet cycles
+  if (ROW == 57) begin : g_cover_m57
+    always_comb cover (u_mutant.wlk_active_r && !u_gold.wlk_active_r);
+  end
   if (ROW == 61) begin : g_cover_m61
     always_comb begin
       cover (u_mutant.wlk_double_s3 && !u_gold.wlk_double_s3);
