@@ -321,7 +321,7 @@ Each test runs on the default build as ``NAME_rtr`` and on the small build as ``
    * - A flushed output gives a full queue its room back within 37 cycles of the hold-off limit (16 to mark, 16 to release, 4 to show at ``rin_tready`` and the accepting edge), while the other output's rate under multicast traffic stays within 5% of a run without the stall
      - ``flush_beside_rtr``, with the bound alone in ``flush_release_rtr`` and ``flush_release_rtr_small`` and the rate alone in ``holdoff_flush_rtr``
 
-The router's rows of the mutation table are M57 to M70, seven in control logic and seven in the datapath, drawn from the ingest, queue, scheduler, output, walk and host. Each is a deliberate one-line bug that ``make mutants`` applies to a copy of its RTL file, and the unit test named in the row must fail on that copy. Ten are caught by their test. The other four cannot change what the router does, and each is proved equivalent by a SymbiYosys job in ``dv/mutants/equiv/`` that runs the mutant beside the original from reset for 24 cycles, with later resets free. No router row is waived.
+The router's rows of the mutation table are M57 to M71, seven in control logic and seven in the datapath, drawn from the ingest, queue, scheduler, output, walk and host. M66 was removed when the output's pipelined read checks took its line away, and M71 was drawn in its place. Each row is a deliberate one-line bug that ``make mutants`` applies to a copy of its RTL file, and the unit test named in the row must fail on that copy. A row's line is found by its text, nearest to where it was drawn. Nine rows are caught by their test. The other five cannot change what the router does, and each is proved equivalent by a SymbiYosys job in ``dv/mutants/equiv/`` that runs the mutant beside the original from reset for 24 cycles, with later resets free. No router row is waived.
 
 .. list-table::
    :header-rows: 1
@@ -330,8 +330,8 @@ The router's rows of the mutation table are M57 to M70, seven in control logic a
      - Fault
      - Result
    * - M57
-     - The walk's active flag set by reset
-     - Caught by ``tb_rtr_output``
+     - The walk's active flag set instead of cleared. The row was drawn where an invalid entry clears the flag, and since the walk was pipelined the nearest of the three identical lines is the reset value.
+     - Equivalent in the router, because the walk issues no read for an invalid entry, and no entry is valid during a reset or just after it (proved as for M61)
    * - M58
      - The read address of the unused output slot all ones, in the small build
      - Equivalent, because that slot's read enable is tied low
@@ -343,7 +343,7 @@ The router's rows of the mutation table are M57 to M70, seven in control logic a
      - Equivalent, because a choice is loaded only for an input whose head is valid
    * - M61
      - The walk's stage 1 valid set by reset
-     - Equivalent in the router. The walk then checks one word that it never read, but a find counts or poisons only through a valid queue entry, and the same job proves that the ingest and queue hold none in the first four cycles after a reset. The first entry can be valid six cycles after it.
+     - Equivalent in the router. The walk then checks one word that it never read, but a find counts or poisons only through a valid queue entry, and the same job proves that the ingest and queue hold none during a reset and in the four cycles after it. The first entry can be valid six cycles after it.
    * - M62
      - The reset condition of an output's done bits inverted
      - Caught by ``tb_rtr_output``
@@ -358,7 +358,7 @@ The router's rows of the mutation table are M57 to M70, seven in control logic a
      - Caught by ``tb_rtr_output``
    * - M66
      - The entry index of an output's write-back report stuck at zero
-     - Caught by ``tb_rtr_output``
+     - Removed, line gone. Caught by ``tb_rtr_output`` before.
    * - M67
      - The walk's entry loaded as all ones instead of the queue's release index
      - Caught by ``tb_rtr_output``
@@ -370,6 +370,9 @@ The router's rows of the mutation table are M57 to M70, seven in control logic a
      - Caught by ``tb_rtr_input`` (watchdog)
    * - M70
      - An output's view of one ring's read word stuck at all ones
+     - Caught by ``tb_rtr_output``
+   * - M71
+     - The ring address in an output's first read stage stuck at zero
      - Caught by ``tb_rtr_output``
 
 Payload system test
