@@ -12,7 +12,7 @@ Layout and sign-off
    * - Item
      - Status
    * - Layout
-     - ``mlg_top`` is laid out whole in both builds, and ``mlg_cmp_top`` whole in its own. The small build and the compressor meet the layout criteria of ``make pnr``. Not run: DRC with the IHP KLayout deck, LVS, and a check that every SRAM supply pin reaches the power grid. The equivalence proof of the routed netlist treats registers as free and does not check the crossings between ``wrck`` and ``clk``, so it says nothing about the TMR copies or the synchronizers.
+     - ``mlg_top`` is laid out whole in both builds, ``mlg_cmp_top`` whole in its own and ``mlg_rtr_top`` whole in both of its builds. The detector's small build, the compressor and both router builds meet the layout criteria of ``make pnr``. Not run: DRC with the IHP KLayout deck, LVS, and a check that every SRAM supply pin reaches the power grid. The equivalence proof of the routed netlist treats registers as free and does not check the crossings between ``wrck`` and ``clk``, so it says nothing about the TMR copies or the synchronizers.
    * - Default build misses 96 MHz
      - The second layout attempt at the default build misses the slow corner by 0.193 ns at 8 endpoints (``make pnr PNR_BUILD=default``: 428,848 cells, 52 SRAM macros, every net routed, 0 router DRC violations, fast-corner setup +4.269 ns, hold +0.031 ns slow and +0.004 ns fast). The worst path runs from ``apb_paddr[0]`` to ``u_host.u_regs.hst_prdata_r[5]`` and carries about 2.4 ns of delay cells that hold repair inserted, because the input minimum delay of 0.05 of the period is smaller than the clock insertion delay at the capturing flip-flops. The first attempt, on the earlier RTL, missed by 0.113 ns at two endpoints into ``cv1_row_sum_s2`` of conv1, which the RTL now fixes. No third attempt was made, and neither a larger input minimum delay nor a change of the address path was tried. The equivalence proof of the routed default netlist did not run, because the timing check stops first.
    * - Timing margin
@@ -53,7 +53,7 @@ Checks not run or not complete
    * - Long runs under coverage
      - With three jobs on a machine shared with other work, ``scrub_pass_time_default`` and ``sequence_wrap_small`` ran past the 900 s limit of a coverage run and failed ``make coverage``, and ``fairness_rtr`` took 249 s there and 682 s in a run beside it. They stay within the limit on eight free cores (see CI run time), so the limit holds only on a machine that is not overloaded.
    * - Netlist simulation scope
-     - ``make netlist-sim`` runs one test on the synthesized ``mlg_top`` and one on the synthesized ``mlg_cmp_top``, without timing and with the wrapper in WS_BYPASS. The compressor's test sends only well-formed tiles, apart from one on a masked channel, and injects no ring or block store upset. No wrapper instruction, W_SAFE or reset under traffic runs on the netlist.
+     - ``make netlist-sim`` runs one test on the synthesized ``mlg_top``, one on the synthesized ``mlg_cmp_top`` and one on the synthesized ``mlg_rtr_top`` of either router build, without timing and with the wrapper in WS_BYPASS. The compressor's test sends only well-formed tiles, apart from one on a masked channel, and injects no ring or block store upset. No wrapper instruction, W_SAFE or reset under traffic runs on the netlist.
    * - Frames-in-flight limit at the top level
      - A legal slot table keeps the limit out of reach, so only the ingest unit test reaches it. ``frames_in_flight`` runs the leanest legal table under full contention and sees no drop. The reference model follows a drop only when a test names the frame, which only its self-test does.
    * - Slot table changes

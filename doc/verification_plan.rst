@@ -212,7 +212,7 @@ A full ``make coverage`` on this state, with three jobs on a machine shared with
 
 ``mlg_rtr_core``, ``mlg_rtr_top`` and ``mlg_rtr_wrapper`` hold only instances and continuous assignments, so they have no points. Before ``tlast_drops`` and ``flush_held_last`` the harness tests missed three of these points, which only the unit tests reached: the idle state after an idle packet of one word, the idle state after a length drop at a word with ``tlast``, and the done mark of a packet abandoned behind a held last word.
 
-On this state ``ordering_cases_rtr`` fails in its bound checker (``a_release_bound``), whose window is one cycle shorter than the 16 cycles in which a full queue is released, so both checks report a failed run. Its counts are still merged into the figures above.
+The bound checker of ``ordering_cases_rtr`` allowed a full queue one cycle less than the 16 cycles in which it is released, and failed that test until its window was corrected. The figures above were taken with the uncorrected checker, whose failed run still wrote its counts.
 
 Stated targets
 --------------
