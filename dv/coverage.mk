@@ -81,7 +81,7 @@ COVERAGE_CLEAR = rm -rf $(COVERAGE_DIR)/annotate $(COVERAGE_DIR)/*.dat $(COVERAG
 	rm -f $(HARNESS_RESULTS) $(HARNESS_RESULTS:.result=.log) $(HARNESS_RESULTS:.result=.dat)
 
 COVERAGE_REPORT_CMD = $(PYTHON) $(COVERAGE_REPORT) --target $(COVERAGE_TARGET) --waivers $(COVERAGE_WAIVERS) \
-	--merge-tool $(VERILATOR_COVERAGE) --out $(COVERAGE_DIR) \
+	--merge-tool $(VERILATOR_COVERAGE) --known $(KNOWN_FAILURES) --out $(COVERAGE_DIR) \
 	$(if $(HARNESS_RESULTS),,--missing "harness tests") $(if $(COVERAGE_UNIT_RESULTS),,--missing "unit tests") \
 	$(COVERAGE_RESULTS); \
 	status=$$?; \
@@ -104,5 +104,5 @@ coverage-rtr:
 	@rm -f $(COVERAGE_RTR_RESULTS) $(COVERAGE_RTR_RESULTS:.result=.dat) $(COVERAGE_RTR_RESULTS:.result=.log)
 	+@$(MAKE) --no-print-directory -k -j$(JOBS) $(COVERAGE_RTR_RESULTS) || true
 	@$(PYTHON) $(COVERAGE_REPORT) --target $(COVERAGE_TARGET) --waivers $(COVERAGE_WAIVERS) \
-	  --merge-tool $(VERILATOR_COVERAGE) --out $(COVERAGE_RTR_DIR) --files 'rtl/mlg_rtr_*.v' \
+	  --merge-tool $(VERILATOR_COVERAGE) --known $(KNOWN_FAILURES) --out $(COVERAGE_RTR_DIR) --files 'rtl/mlg_rtr_*.v' \
 	  $(if $(rtr_RESULTS),,--missing "router harness tests") $(COVERAGE_RTR_RESULTS)

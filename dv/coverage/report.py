@@ -29,8 +29,20 @@ def source_path(name):
     return os.path.normpath(os.path.relpath(name) if os.path.isabs(name) else name)
 
 
-def check_runs(results, out):
-    """Return the count files of the runs and a list of failures."""
+def read_known(path):
+    """Test names of the known failures file, first word of each line."""
+    names = set()
+    for text in open(path) if path and os.path.exists(path) else []:
+        text = text.strip()
+        if text and not text.startswith("#"):
+            names.add(text.split()[0])
+    return names
+
+
+def check_runs(results, out, known=frozenset()):
+    """Return the count files of the runs and a list of failures. A listed
+    known failure is reported but does not fail the check; its counts are
+    still required and merged."""
     counts, failures = [], []
     for result in results:
         stem = result[: -len(".result")]
@@ -45,7 +57,10 @@ def check_runs(results, out):
         if open(result).read().strip() != "PASS":
             lines = open(log, errors="replace") if os.path.exists(log) else []
             reason = next((": " + line.strip() for line in lines if line.startswith("FAIL")), "")
-            failures.append(f"{name}: failed (log: {log}){reason}")
+            if os.path.basename(stem) in known:
+                print(f"KNOWN {name}: failed as listed in the known failures (log: {log}){reason}")
+            else:
+                failures.append(f"{name}: failed (log: {log}){reason}")
         if os.path.exists(stem + ".dat"):
             counts.append(stem + ".dat")
         else:
@@ -150,6 +165,7 @@ def main():
     parser.add_argument("--waivers", help="file of waived points, one with its reason per line")
     parser.add_argument("--merge-tool", default="verilator_coverage")
     parser.add_argument("--out", required=True, help="folder for the merged counts and reports")
+    parser.add_argument("--known", help="known failures file: test name, then the reason, one per line")
     parser.add_argument("--missing", action="append", default=[], help="a part that could not run")
     parser.add_argument("--files", action="append", default=[],
                         help="check only the RTL files that match this pattern, for the runs of one block")
@@ -157,7 +173,7 @@ def main():
 
     # Runs, waivers and the merged counts
     os.makedirs(args.out, exist_ok=True)
-    counts, failures = check_runs(args.results, args.out)
+    counts, failures = check_runs(args.results, args.out, read_known(args.known))
     failures[:0] = [f"{part}: none could run" for part in args.missing]
     waivers, waiver_errors = read_waivers(args.waivers)
     failures += waiver_errors
