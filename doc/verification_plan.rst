@@ -175,9 +175,9 @@ Line and branch coverage
 
 ``make coverage`` builds every unit testbench and every build of the harnesses (default, small, cmp, rtr and rtr_small) with Verilator's line coverage, runs each test once on its fixed seed and merges the counts. Verilator places a point on each statement block and on each side of every ``if``, ``case`` item and conditional operator inside a procedural block. ``dv/coverage/report.py`` counts a point of ``rtl/*.v`` as reached when any instance in any build reached it, and requires 90% of the line points and 90% of the branch points. A build or test that fails, or a run that wrote no counts, fails the check. Points that no test can reach are listed with their reason in ``dv/coverage_waivers``. Today these are only the constant functions that build the SECDED check matrix and the reset partition size, which run at elaboration. The report prints each file's figures, and ``build/coverage/missed.txt`` lists every missed point with its source line.
 
-A full ``make coverage`` on this state, with three jobs on a machine shared with other work, took 117 minutes and 9,161 CPU seconds. It reached 814 of 816 line points (99.7%) and 1,145 of 1,151 branch points (99.4%) of the RTL, with 18 points waived. The missed points are two lines and two branches in ``mlg_learn`` and one branch each in ``mlg_cmp_packer``, ``mlg_enc_weights``, ``mlg_cmp_send`` and ``mlg_cmp_form``. The check itself failed, because ``ordering_cases_rtr`` failed as described below and two long runs passed their time limit on that machine (see the known issues), so the counts of those two are missing from the figures. That run had the router tests of before ``tlast_drops`` and ``flush_held_last``, whose points the router's unit tests already reached.
+In a clean ``bash .ci/run`` of this state on eight cores, ``make coverage`` reached 826 of 828 line points (99.7%) and 1,163 of 1,169 branch points (99.4%) of the RTL, with 18 points waived. The missed points are two lines and two branches in ``mlg_learn`` and one branch each in ``mlg_cmp_packer``, ``mlg_enc_weights``, ``mlg_cmp_send`` and ``mlg_cmp_form``. The counts of ``flood_share_rtr_small``, a listed known failure, are merged like those of any other run.
 
-``make coverage-rtr`` runs the router's harness tests on both builds and its five unit testbenches on their own and checks only ``rtl/mlg_rtr_*.v``, which took 4 minutes 20 seconds and 704 CPU seconds with three jobs, the rebuild of both router harnesses included. The shared units (``mlg_tmr_reg``, the SECDED encoder and decoder, ``mlg_ram_2p`` and the wrapper's parts) are judged in the full run, where the other blocks reach them as well. On this state it gave:
+``make coverage-rtr`` runs the router's harness tests on both builds and its five unit testbenches on their own and checks only ``rtl/mlg_rtr_*.v``, which took 4 minutes 20 seconds and 704 CPU seconds with three jobs on an earlier state, the rebuild of both router harnesses included. The shared units (``mlg_tmr_reg``, the SECDED encoder and decoder, ``mlg_ram_2p`` and the wrapper's parts) are judged in the full run, where the other blocks reach them as well. The router's files reached the figures below in that CI run:
 
 .. list-table::
    :header-rows: 1
@@ -192,14 +192,14 @@ A full ``make coverage`` on this state, with three jobs on a machine shared with
      - 13 of 13
      - 10 of 10
    * - ``mlg_rtr_sched``
-     - 10 of 10
-     - 20 of 20
+     - 12 of 12
+     - 22 of 22
    * - ``mlg_rtr_output``
-     - 15 of 15
-     - 56 of 56
+     - 17 of 17
+     - 62 of 62
    * - ``mlg_rtr_walk``
-     - 26 of 26
-     - 38 of 38
+     - 34 of 34
+     - 48 of 48
    * - ``mlg_rtr_host``
      - 34 of 34
      - 36 of 36
@@ -207,12 +207,12 @@ A full ``make coverage`` on this state, with three jobs on a machine shared with
      - 13 of 13
      - 18 of 18
    * - Router total
-     - 143 of 143 (100%)
-     - 216 of 216 (100%)
+     - 155 of 155 (100%)
+     - 234 of 234 (100%)
 
 ``mlg_rtr_core``, ``mlg_rtr_top`` and ``mlg_rtr_wrapper`` hold only instances and continuous assignments, so they have no points. Before ``tlast_drops`` and ``flush_held_last`` the harness tests missed three of these points, which only the unit tests reached: the idle state after an idle packet of one word, the idle state after a length drop at a word with ``tlast``, and the done mark of a packet abandoned behind a held last word.
 
-The bound checker of ``ordering_cases_rtr`` allowed a full queue one cycle less than the 16 cycles in which it is released, and failed that test until its window was corrected. The figures above were taken with the uncorrected checker, whose failed run still wrote its counts.
+The bound checker of ``ordering_cases_rtr`` once allowed a full queue one cycle less than the 16 cycles in which it is released, and failed that test until its window was corrected.
 
 Stated targets
 --------------
