@@ -172,7 +172,7 @@ A frame is W = 16 * FRAME_SIZE.WIDTH pixels wide and H = 16 * FRAME_SIZE.HEIGHT 
 Frame errors
 ~~~~~~~~~~~~
 
-Ingest is idle, in a frame, or dropping. In idle, a pixel with SOF starts a frame. A pixel without SOF is a MISSING_SOF error and ingest starts dropping. While dropping, pixels without SOF are discarded without a count, and a pixel with SOF starts a frame.
+Ingest is idle, in a frame, or dropping. The edge that sets CTRL.ENABLE leaves ingest idle. In idle, a pixel with SOF starts a frame. A pixel without SOF is a MISSING_SOF error and ingest starts dropping. While dropping, pixels without SOF are discarded without a count, and a pixel with SOF starts a frame.
 
 Inside a frame every pixel is checked. The first matching row of this table decides. A pixel with SOF inside a frame aborts that frame and is then checked again as the first pixel of a new frame, so it can count a second error (for example SOF_IN_FRAME followed by SHORT_LINE for a one-pixel line).
 
@@ -415,7 +415,7 @@ The scorer keeps, per channel and frame:
 * the number of tiles,
 * the trigger.
 
-The trigger counts the valid tiles whose score is at least TRIG_LEVEL.NOVELTY. After each tile, a low trigger goes high when TRIG_THRESH.ON is not zero and the count has reached ON, which sets the channel's trigger event. At the frame's end or abort marker, the trigger goes low if the frame's count is below TRIG_THRESH.OFF. The packet carries the state after that.
+The trigger counts the valid tiles whose score is at least TRIG_LEVEL.NOVELTY. After each tile, a low trigger goes high when TRIG_THRESH.ON is not zero and the count has reached ON, which sets the channel's trigger event. At the frame's end or abort marker, the trigger goes low if the frame's count is below TRIG_THRESH.OFF. The packet carries the state after that. A disable keeps the trigger state.
 
 The tile-to-score latency runs from the cycle in which the hasher accepts the tile to the cycle in which the scorer takes its score. LATENCY.MAX holds the largest value since reset.
 
@@ -435,7 +435,7 @@ The frame in which the swap is taken is the first frame of the hold-off, and STA
 
 Disable and enable. A taken swap completes even if the channel is disabled while it waits for the old frame's inserts to land. Disabling a channel ends its hold-off, because the channel cannot be enabled again before its clear has landed. The first frame after the channel is enabled again therefore has shadow inserts if its AGING setting is on and no swap is taken at it, and STATUS.SHADOW_ON follows at that frame's first item. A deferred swap stays pending across the disable, as does a SWAP request that no frame has sampled, and it is taken at the first frame boundary after the enable whose frame has AGING set. The active half and the count of frames for PERIOD are kept. A frame dropped by the disable does not count for PERIOD.
 
-If the clear has still not landed when shadow inserts resume, the first tile of that frame waits for it. This cannot happen with a legal slot table (see Global block), because such a table gives every channel at least the three slots of the default supply. A signature inserted during the hold-off lives until the next swap, and one inserted later lives until the swap after that. This is what "live" means in the no-false-absence property.
+If the clear has still not landed when shadow inserts resume, the first tile of that frame waits for it. This cannot happen with a legal slot table (see Global block), because such a table gives every channel at least the three slots of the default supply. A signature inserted during the hold-off lives until the next swap, and one inserted later lives until the swap after that. A host write to the word replaces the bits that it held, and they are no longer live. This is what "live" means in the no-false-absence property.
 
 Memory access and ordering
 --------------------------
@@ -1017,7 +1017,7 @@ The reset partition of channel c gives every channel of the build an equal share
 Encoder block
 ~~~~~~~~~~~~~
 
-The encoder block of channel c sits at 0x800 + 0x100 * c. It holds the channel's conv1 weights and thresholds, the weight seed and the indirect access to the conv2 weight rows. Every write of this block is refused while the channel is enabled, busy (STATUS.BUSY) or weight busy (STATUS.WEIGHT_BUSY), so weights change only while the channel is disabled and idle. New weights change every signature, so software clears the partition after loading them. The hardware does not.
+The encoder block of channel c sits at 0x800 + 0x100 * c. It holds the channel's conv1 weights and thresholds, the weight seed and the indirect access to the conv2 weight rows. Every write to a register of this block, read-only ones included, is refused while the channel is enabled, busy (STATUS.BUSY) or weight busy (STATUS.WEIGHT_BUSY), so weights change only while the channel is disabled and idle. Its unused offsets ignore writes as elsewhere. New weights change every signature, so software clears the partition after loading them. The hardware does not.
 
 .. list-table::
    :header-rows: 1
@@ -1090,7 +1090,7 @@ A command runs from the edge that ends its write. The channel reads STATUS.WEIGH
 Interrupts
 ~~~~~~~~~~
 
-``irq_error`` is high while any bit of IRQ_ERR_STATUS AND IRQ_ERR_ENABLE is set, and ``irq_event`` likewise for the event registers. Both are low while the core is in reset.
+``irq_error`` is registered from the OR of IRQ_ERR_STATUS AND IRQ_ERR_ENABLE, so the pin follows a new cause, a write-one-to-clear or a write of the enables one cycle later. ``irq_event`` is formed likewise from the event registers. Both are low while the core is in reset.
 
 .. list-table::
    :header-rows: 1
@@ -1121,7 +1121,7 @@ Interrupts
 Watchdog
 --------
 
-A channel's watchdog counts the cycles in which ingest holds a partial frame and accepts no pixel. When the count reaches WATCHDOG (not zero), the watchdog fires in the next cycle, the frame is aborted as if by a frame error with the watchdog flag, ERR_PIPE.WATCHDOG counts, the WATCHDOG cause is set and the count restarts. Other channels are not touched. A WATCHDOG value of zero turns the watchdog off.
+A channel's watchdog counts the consecutive cycles in which ingest holds a partial frame and accepts no pixel, and restarts at zero at every accepted pixel. When the count reaches WATCHDOG (not zero), the watchdog fires in the next cycle, the frame is aborted as if by a frame error with the watchdog flag, ERR_PIPE.WATCHDOG counts, the WATCHDOG cause is set and the count restarts. Other channels are not touched. A WATCHDOG value of zero turns the watchdog off.
 
 AXI window
 ----------
@@ -1788,7 +1788,7 @@ The counters follow their events with a delay of at most four cycles. The RC cou
    * - 1
      - PACKET: a packet's last word accepted
 
-A cause is set in the cycle after its event and stays set until software writes one to it. ``irq_error`` is high while any bit of IRQ_ERR_STATUS AND IRQ_ERR_ENABLE is set, and ``irq_event`` likewise. Both come from flip-flops and are low in reset.
+A cause is set in the cycle after its event and stays set until software writes one to it. ``irq_error`` is high in every cycle in which any bit of IRQ_ERR_STATUS AND IRQ_ERR_ENABLE is set, and ``irq_event`` likewise. Both come from flip-flops and are low in reset.
 
 The hold-off count counts the edges at which ``pkt_tvalid`` is high and ``pkt_tready`` is low, as the core sees them, and restarts at zero at every edge at which a word is accepted or ``pkt_tvalid`` is low. When it reaches HOLDOFF_LIMIT (not zero), HOLDOFFS counts, the HOLDOFF cause is set, and the count then stays where it is until it restarts, so one hold-off raises one event. While W_SAFE forces the handshakes the count stops and keeps its value, so test mode never raises the event. Nothing is dropped when the output is held off: the input stalls at its next descriptor once the ring or queue is full.
 
@@ -1981,7 +1981,7 @@ Each input is in one of five states: disabled, waiting (for a start flag, silent
 
 * Disabled (bit i of IN_ENABLE clear): every word is accepted and discarded, with no count. The edge that sets the bit moves the input to waiting.
 * Waiting: a word without the start flag is discarded with no count. A word with the start flag begins a packet.
-* Idle: a word without the start flag is malformed (NO_START). The input then discards words up to the next start flag and counts no more words of that run. A word with the start flag begins a packet.
+* Idle: a word without the start flag is malformed (NO_START), and the input moves to waiting. A word with the start flag begins a packet.
 * In a packet: a word with the start flag drops the open packet (CUT) and begins a new packet. Any other word is checked as below.
 * Discarding: a word with the start flag begins a packet. Any other word is discarded with no count, and a word with ``rin_tlast`` moves the input to idle.
 
@@ -2018,7 +2018,7 @@ A packet's words are checked in the order they arrive, and the first rule that a
      - ``rin_tlast`` clear
      - MISSING_LAST
 
-A dropped packet counts once in its DROP counter of input i. NO_START, CUT, VERSION, LENGTH, EARLY_LAST and MISSING_LAST set the MALFORMED error cause, UNPERMITTED and UNROUTED set the UNROUTED cause, and IDLE sets no cause. After a drop at a word with ``rin_tlast`` the input is idle. After a drop at any other word, except CUT, it discards. A CUT drop is counted in the cycle of the start flag, and the new packet is checked from its word 0. A dropped packet takes no queue entry, and the ring words it used are written again by the next packet.
+A dropped packet counts once in its DROP counter of input i. NO_START, CUT, VERSION, LENGTH, EARLY_LAST and MISSING_LAST set the MALFORMED error cause, UNPERMITTED and UNROUTED set the UNROUTED cause, and IDLE sets no cause. After a NO_START drop the input is waiting. After any other drop at a word with ``rin_tlast`` the input is idle. After a drop at any other word, except CUT and NO_START, it discards. A CUT drop is counted in the cycle of the start flag, and the new packet is checked from its word 0. A dropped packet takes no queue entry, and the ring words it used are written again by the next packet.
 
 A well formed packet ends at its word L - 1 and is queued for its destinations (see Routing), increments PACKETS_INi and adds L to WORDS_INi, and leaves the input idle.
 
@@ -2054,7 +2054,7 @@ Outputs
 
 Each output sends whole packets, one word per cycle while ``rout_tready`` is high, with ``rout_tuser`` bit 2 o on the first word and ``rout_tlast`` on word L - 1. Once a packet's first word is valid, ``rout_tvalid`` stays high until its last word is accepted, and packets of different inputs never interleave within an output. ``rout_tvalid`` never falls, and ``rout_tdata``, ``rout_tuser`` and ``rout_tlast`` never change, while ``rout_tvalid`` is high and ``rout_tready`` is low, also through a flush.
 
-Output o reads the rings on every second cycle, and a read returns two packet words, so it can send one word per cycle from any ring without meeting the other output. The last read of an odd-length packet brings one word, so an output whose ``rout_tready`` stays high sends back-to-back packets of L words in L + (L mod 2) cycles each, for L of 4 or more, with no other gap.
+Output o reads the rings on every second cycle, and a read returns two packet words, so it can send one word per cycle from any ring without meeting the other output. The last read of an odd-length packet brings one word, so an output whose ``rout_tready`` stays high sends back-to-back packets of L words in at most L + (L mod 2) cycles each, for L of 4 or more, with no other gap.
 
 Packets of one input leave each output in the order in which they ended at the input, each exactly once, unless a flush or a closed output releases them unsent. Between inputs, each output chooses by deficit round robin:
 
@@ -2312,7 +2312,7 @@ Refused writes:
 
 The value checked is the field as it would be stored (bits 8:0 of the write data for MAX_WORDS, bits 11:0 for QUANTUM). Bits outside a field are ignored, so writing 0x1000 to a QUANTUM stores 0 and is refused.
 
-Every other write is accepted. A route table entry, DEFAULT_ROUTE, QUANTUM and HOLDOFF may change under traffic. A route change applies from the next packet's word 0 as given in Routing, a QUANTUM change from the next turn of that input at that output, and a HOLDOFF change from the next edge, compared with the count as it stands.
+Every other write is accepted. A route table entry, DEFAULT_ROUTE, QUANTUM and HOLDOFF may change under traffic. A route change applies from the next packet's word 0 as given in Routing, a QUANTUM change from the next turn of that input at that output, and a HOLDOFF change from the next edge, compared with the count as it stands, so a value at or below the count flushes at the next stalled edge.
 
 The counters follow their events with a delay of at most four cycles. At the end of traffic, when every queue is empty, for each input i and output o that the input's packets were routed to, PACKETS_OUTo counts plus FLUSHEDo counts cover every packet queued for o exactly once.
 
@@ -2342,7 +2342,7 @@ The counters follow their events with a delay of at most four cycles. At the end
    * - o
      - FLUSHo: output o flushed at its hold-off limit
 
-A cause is set in the cycle after its event and stays set until software writes one to it. ``irq_error`` is high while any bit of IRQ_ERR_STATUS AND IRQ_ERR_ENABLE is set, and ``irq_event`` likewise. Both come from flip-flops and are low in reset.
+A cause is set in the cycle after its event and stays set until software writes one to it. ``irq_error`` is high in every cycle in which any bit of IRQ_ERR_STATUS AND IRQ_ERR_ENABLE is set, and ``irq_event`` likewise. Both come from flip-flops and are low in reset.
 
 Router reset
 ------------
