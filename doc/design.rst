@@ -680,7 +680,7 @@ Outputs
 
 The scheduler registers the heads of every queue and takes one in the next cycle when its choice register is empty and the output is open. It prefers the turn input's head while that fits the input's deficit. Otherwise the turn ends, and the next input in order with a packet waiting starts its turn by adding its quantum to the deficit it kept. An input keeps what is left when its turn ends on a packet that does not fit, and drops it when nothing of it waits, so a backlogged input gets its quantum per turn whatever its packet lengths. For example, with a quantum of 256 and packets of 200 words, an input keeps 56, 112 and 168 words after its first three turns, each with one packet, and sends two packets in the fourth. Each input has its own TMR deficit of 13 bits, since a kept rest of up to 255 words plus a quantum of up to 4,095 does not fit in 12. Whether each head fits its input's deficit is compared as the head register takes the head, a cycle ahead of the choice. A deficit changes only at a take, which is followed by a settle cycle, or when a turn ends, which leaves no turn to go on with, so the registered compare is never stale where it is used. The queue shows, beside each head, whether a packet for the output waits at or behind its send pointer. A queue that is still passing over another output's entries has such a packet pending but no head yet, and the scheduler then waits for it instead of ending the turn. The choice waits in a TMR register until the output starts it.
 
-The output reads one ring word per read, in cycles where the slot phase equals its index, so each output has half of every ring's read port and the two outputs never meet. Read data is registered straight from the macro and written into a four-entry buffer with its check bits in the next stage, and it is corrected as it loads the output register. Beside the buffer, the check bits of the word read are recomputed in that stage and the syndrome is decoded in the next. A single error goes to the walk of its ring, which registers it four cycles after the read was issued, and a double error reaches the queue in the same cycle. Up to three packets can be open at once, from the one at the port to the one being read, so 2-word packets can follow each other without a gap. Whether the buffer has room for one more read is a TMR flag registered from the next pointers, so a read decision starts from flip-flops, and each buffer entry has its own check, so that the head pointer selects a syndrome rather than feeding an encoder. A backlogged output therefore sends a packet of L words in L + (L mod 2) cycles. The output register (data, start, poison, last and valid) is three copies with the vote at the port, so an upset during a long hold-off never changes a presented word.
+The output reads one ring word per read, in cycles where the slot phase equals its index, so each output has half of every ring's read port and the two outputs never meet. Read data is registered straight from the macro and written into a four-entry buffer with its check bits in the next stage, and it is corrected as it loads the output register. Beside the buffer, the check bits of the word read are recomputed in that stage and the syndrome is decoded in the next. A single error goes to the walk of its ring, which registers it four cycles after the read was issued, and a double error reaches the queue in the same cycle. Up to three packets can be open at once, from the one at the port to the one being read, so 2-word packets can follow each other without a gap. Whether the buffer has room for one more read is a TMR flag registered from the next pointers, so a read decision starts from flip-flops, and each buffer entry has its own check, so that the head pointer selects a syndrome rather than feeding an encoder. A backlogged output therefore sends a packet of L words in at most L + (L mod 2) cycles. The output register (data, start, poison, last and valid) is three copies with the vote at the port, so an upset during a long hold-off never changes a presented word.
 
 The hold-off count runs on the core's view of the handshake and stops while the wrapper forces it. We keep it plus one and compare it with the limit in two halves, so the flush decision has no carry across all 24 bits. At the limit the output raises its closed level, hands back every open packet and its choice as done (one per cycle), and keeps the presented word until it is accepted. When that word is a packet's last, the packet is not cut. It stays open while the packets behind it are handed back, and it retires as a sent packet when the word is accepted. Note that its entry is held until then, and entries leave their queue in order, so a receiver that never takes that word also holds the input's later entries.
 

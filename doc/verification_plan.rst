@@ -359,7 +359,7 @@ Each test runs on the default build as ``NAME_rtr`` and on the small build as ``
    * - ``routing``, ``route_timing``, ``enable_edges``
      - First match, masks, invalid entries, the default route, the unpermitted packet of review case P3, unrouted packets, table, default route and quantum changes under traffic, a route write and an input enable from three edges before to three edges after word 0, and an input disable around a packet's last word
    * - ``multicast_rates``, ``back_to_back``, ``latency``
-     - Multicast with the outputs at 95% and 35% ready, back-to-back packets of odd and even lengths each taking L + (L mod 2) cycles (review case P4), and the first word within 10 cycles at an idle output
+     - Multicast with the outputs at 95% and 35% ready, back-to-back packets of odd and even lengths each taking at most L + (L mod 2) cycles (review case P4), and the first word within 10 cycles at an idle output
    * - ``full_queue``, ``full_ring``
      - The queue of review case P2 (the next first word sees ``rin_tready`` low) and full rings at several MAX_WORDS values on every input at once
    * - ``holdoff_flush``, ``holdoff_single``, ``flush_release``, ``holdoff_exact``
@@ -384,7 +384,7 @@ Each test runs on the default build as ``NAME_rtr`` and on the small build as ``
      - Measured by
    * - No input stall over 1,000 packets per input, with 26-word packets on input 0, packets of up to 104 words at one per 129 cycles multicast on input 1 and inputs 2 and 3 at 10% each, both outputs ready
      - ``throughput_rtr`` and ``throughput_rtr_small``
-   * - A backlogged output sends a packet of L words in L + (L mod 2) cycles
+   * - A backlogged output sends a packet of L words in at most L + (L mod 2) cycles
      - ``back_to_back_rtr`` and ``back_to_back_rtr_small``
    * - First word within 10 cycles of the last input word at an idle output
      - ``latency_rtr`` and ``latency_rtr_small``
