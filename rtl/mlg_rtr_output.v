@@ -474,19 +474,17 @@ module mlg_rtr_output #(
 
   assign out_pop = out_load & (out_load_high | out_load_last);
 
-  // Retire: the front packet's last word accepted. A flush abandons the
-  // open packets from the front, except one whose last word is already at
-  // the port. That packet is not cut, so it stays at the front and retires
-  // when the word is accepted, and the packets behind it are abandoned from
-  // the back place meanwhile. Loads stop while the flush lasts, so the word
-  // at the port cannot change until it is accepted.
-  wire out_front_kept_last = out_port_valid & out_port_last;
+  // Retire: the front packet's last word accepted. A flush hands back the
+  // open packets as done from the front, one per cycle, also a front packet
+  // whose last word is already at the port, so that its entry never waits
+  // for a dead receiver. That packet is not cut and not counted as flushed.
+  // It goes in the first flushing cycle, while the load state still marks it
+  // wholly loaded. Loads stop while the flush lasts, so its word stays at the
+  // port until accepted and then counts as a sent packet.
   wire out_retire = out_accept & out_port_last;
-  wire out_abandon_front = out_flushing_q & out_front_valid & ~out_front_kept_last;
-  wire out_abandon_back = out_flushing_q & out_front_kept_last & out_back_valid & ~out_accept;
-  wire out_pop_front = out_retire | out_abandon_front;
-  wire out_pop_back = out_pop_front | out_abandon_back;
-  wire out_abandon_choice = out_closed & sch_next_valid & ~out_pop_back;
+  wire out_pop_front = out_front_valid & (out_retire | out_flushing_q);
+  wire out_abandon_front = out_flushing_q & out_front_valid & ~out_front_loaded;
+  wire out_abandon_choice = out_closed & sch_next_valid & ~out_pop_front;
 
   // Descriptor queue of three. A poisoned flag that another reader sets
   // while a packet is open is taken into its descriptor, so that the last
@@ -519,8 +517,8 @@ module mlg_rtr_output #(
     1'b1, sch_next_input, sch_next_index, sch_next_length, sch_next_poisoned
   };
   wire [PACKET_W-1:0] out_front_kept = out_pop_front ? out_back_live : out_front_live;
-  wire [PACKET_W-1:0] out_back_kept = out_pop_back ? out_third_live : out_back_live;
-  wire [PACKET_W-1:0] out_third_kept = out_pop_back ? {PACKET_W{1'b0}} : out_third_live;
+  wire [PACKET_W-1:0] out_back_kept = out_pop_front ? out_third_live : out_back_live;
+  wire [PACKET_W-1:0] out_third_kept = out_pop_front ? {PACKET_W{1'b0}} : out_third_live;
   wire out_front_open = ~out_front_kept[PACKET_W-1];
   wire out_back_open = ~out_back_kept[PACKET_W-1];
   wire [PACKET_W-1:0] out_front_next = (out_start && out_front_open) ? out_new_packet :
@@ -671,9 +669,8 @@ module mlg_rtr_output #(
   assign out_next_take = out_start | out_abandon_choice;
 
   // Done bits
-  wire out_done_now = out_pop_back | out_abandon_choice;
-  wire [INPUT_W-1:0] out_done_input = out_pop_front ? out_front_input :
-      out_abandon_back ? out_back_input : sch_next_input;
+  wire out_done_now = out_pop_front | out_abandon_choice;
+  wire [INPUT_W-1:0] out_done_input = out_pop_front ? out_front_input : sch_next_input;
   reg [RTR_INPUTS-1:0] out_done_r;
   reg [INDEX_W-1:0] out_done_index_r;
   integer queue;
@@ -689,8 +686,7 @@ module mlg_rtr_output #(
   end
 
   always @(posedge clk) begin
-    out_done_index_r <= out_pop_front ? out_front_index :
-        out_abandon_back ? out_back_index : sch_next_index;
+    out_done_index_r <= out_pop_front ? out_front_index : sch_next_index;
   end
 
   assign out_done = out_done_r;
@@ -727,7 +723,7 @@ module mlg_rtr_output #(
       out_count_word_r     <= out_accept;
       out_count_poisoned_r <= out_retire & out_port_poison;
       out_count_flush_r    <= out_flush_start;
-      out_count_flushed_r  <= {1'b0, out_abandon_front | out_abandon_back | out_abandon_choice};
+      out_count_flushed_r  <= {1'b0, out_abandon_front | out_abandon_choice};
       out_tmr_fixes_r      <= out_fix_count;
     end
   end

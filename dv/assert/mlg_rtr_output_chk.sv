@@ -19,7 +19,6 @@ module mlg_rtr_output_chk #(
     input logic                  out_next_take,
     input logic                  out_abandon_choice,
     input logic                  out_pop_front,
-    input logic                  out_abandon_back,
     input logic                  out_front_valid,
     input logic                  out_back_valid,
     input logic                  out_third_valid,
@@ -112,18 +111,20 @@ module mlg_rtr_output_chk #(
   a_one_done :
   assert property ($onehot0(out_done));
   a_done_follows :
-  assert property (out_pop_front || out_abandon_back || out_abandon_choice |=> $onehot(out_done));
+  assert property (out_pop_front || out_abandon_choice |=> $onehot(out_done));
   a_no_stray_done :
-  assert property (!(out_pop_front || out_abandon_back || out_abandon_choice) |=> out_done == '0);
+  assert property (!(out_pop_front || out_abandon_choice) |=> out_done == '0);
   a_one_release :
-  assert property (int'(out_pop_front) + int'(out_abandon_back) + int'(out_abandon_choice) <= 1);
+  assert property (int'(out_pop_front) + int'(out_abandon_choice) <= 1);
 
-  // A flush keeps the packet whose last word is at the port open until that
-  // word is accepted
-  a_last_kept :
-  assert property (out_flushing && rout_tvalid && rout_tlast |-> out_front_valid);
-  a_back_only_behind_last :
-  assert property (out_abandon_back |-> out_flushing && rout_tvalid && rout_tlast && out_back_valid);
+  // A flush hands back every open packet, also one whose last word is held
+  // at the port, and keeps the output closed until the held word is accepted
+  a_flush_hands_back :
+  assert property (out_flushing && out_front_valid |-> out_pop_front);
+  a_flush_empties :
+  assert property ($rose(out_flushing) |-> ##[0:3] !out_front_valid);
+  a_closed_until_accepted :
+  assert property (out_flushing && rout_tvalid && !rout_tready |=> out_flushing);
   a_take_is_start_or_abandon :
   assert property (out_next_take |-> out_start != out_abandon_choice);
   a_one_report :
@@ -136,7 +137,7 @@ module mlg_rtr_output_chk #(
     if (!rst_n) begin
       open_packets <= 0;
     end else begin
-      open_packets <= open_packets + int'(out_start) - int'(out_pop_front) - int'(out_abandon_back);
+      open_packets <= open_packets + int'(out_start) - int'(out_pop_front);
     end
   end
 
@@ -165,7 +166,6 @@ bind mlg_rtr_output mlg_rtr_output_chk #(
     .out_next_take     (out_next_take),
     .out_abandon_choice(out_abandon_choice),
     .out_pop_front     (out_pop_front),
-    .out_abandon_back  (out_abandon_back),
     .out_front_valid   (out_front_valid),
     .out_back_valid    (out_back_valid),
     .out_third_valid   (out_third_valid),
