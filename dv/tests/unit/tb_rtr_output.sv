@@ -333,11 +333,15 @@ module tb;
   int first_packet_list[OUT][$];
   bit record_firsts = 1'b0;
 
-  // Output 0 holds the last word of packet hold_pkt until it is cleared
-  int hold_pkt = -1;
-  assign port_ready[0] = rout_tready[0] && !(hold_pkt >= 0 && rout_tvalid[0] && rout_tlast[0] &&
-                                             mon_presented[0] && mon_pkt[0] == hold_pkt);
-  assign port_ready[1] = rout_tready[1];
+  // Output o holds the last word of packet hold_pkt[o] until it is cleared
+  int hold_pkt[OUT] = '{default: -1};
+  generate
+    for (g_o = 0; g_o < OUT; g_o++) begin : g_hold
+      assign port_ready[g_o] = rout_tready[g_o] && !(hold_pkt[g_o] >= 0 && rout_tvalid[g_o] &&
+                                                     rout_tlast[g_o] && mon_presented[g_o] &&
+                                                     mon_pkt[g_o] == hold_pkt[g_o]);
+    end
+  endgenerate
 
   // Latency: the cycle in which a head reached an idle output's scheduler
   longint head_seen[OUT];
@@ -368,6 +372,7 @@ module tb;
   int exp_words[OUT];
   int exp_poisoned[OUT];
   int exp_flushes[OUT];
+  longint flush_cycle[OUT];
   int seen_packets[OUT];
   int seen_words[OUT];
   int seen_poisoned[OUT];
@@ -877,6 +882,7 @@ module tb;
           if (!tb_flushing[o] && cfg_holdoff[o] != 0 && hold_count[o] >= cfg_holdoff[o]) begin
             tb_flushing[o] = 1'b1;
             exp_flushes[o]++;
+            flush_cycle[o] = cycle;
           end
         end else begin
           hold_count[o] = 0;
@@ -1574,10 +1580,10 @@ module tb;
     $display("tb_rtr_output: %0d and %0d flushes", exp_flushes[0], exp_flushes[1]);
     if (exp_flushes[0] < 5 || exp_flushes[1] < 5) fail("too few flushes");
 
-    // Hold-off flush with a packet's last word at the port. That packet
-    // keeps its tlast and counts as sent once the word is accepted, while
-    // the packets behind it, already read or still queued, are released for
-    // output 0 within 16 cycles of the limit.
+    // Hold-off flush with a packet's last word at the port. That packet and
+    // the packets behind it, already read or still queued, are marked done
+    // for output 0 within 16 cycles of the limit. The held packet keeps its
+    // tlast and counts as sent once the word is accepted.
     cfg_holdoff[0] <= 30;
     ready_percent[0] = 100;
     ready_percent[1] = 100;
@@ -1592,7 +1598,7 @@ module tb;
       flushes_before = exp_flushes[0];
       sent_before = seen_packets[0];
       released_before = seen_out_flushed[0] + que_flushed[0];
-      hold_pkt = held;
+      hold_pkt[0] = held;
       new_packet(0, 6 + n, 1);
       for (int k = 0; k < 4; k++) new_packet(0, $urandom_range(2, 9), 1);
       guard = 0;
@@ -1607,11 +1613,11 @@ module tb;
       for (int p = held + 1; p < packets; p++) begin
         if (!p_done[p][0]) fail($sformatf("packet %0d behind the held last word not released", p));
       end
-      if (p_done[held][0]) fail("held packet released before its last word was accepted");
+      if (!p_done[held][0]) fail("held packet not marked done by the flush");
       if (!rout_tvalid[0] || !rout_tlast[0]) fail("the held last word left the port");
       run_cycles($urandom_range(0, 40));
       @(negedge clk);
-      hold_pkt = -1;
+      hold_pkt[0] = -1;
       drain(3000);
       if (!p_sent[held][0] || !p_done[held][0]) fail("held packet not sent whole");
       if (seen_packets[0] != sent_before + 1)
@@ -1623,6 +1629,87 @@ module tb;
              ));
     end
     cfg_holdoff[0] <= 0;
+
+    // Flush of output 1 over the last word of a multicast packet whose
+    // receiver never takes it, with output 0 always ready and many packets
+    // of the same input behind it
+    cfg_holdoff[1] <= 20;
+    begin
+      int held;
+      int behind;
+      int sent_before;
+      int released_before;
+      int sent_behind;
+      int guard;
+      drain(3000);
+      behind = 40;
+      held = packets;
+      sent_before = seen_packets[1];
+      released_before = seen_out_flushed[1] + que_flushed[1];
+      flush_cycle[1] = -1;
+      hold_pkt[1] = held;
+      new_packet(1, 8, 3);
+      for (int k = 0; k < behind; k++) new_packet(1, 6, 3);
+
+      // Done for output 1 within 16 cycles of the limit, its word unaccepted
+      guard = 0;
+      while (flush_cycle[1] < 0 && guard < 3000) begin
+        @(negedge clk);
+        guard++;
+      end
+      if (flush_cycle[1] < 0) fail("output 1 did not flush over the held last word");
+      if (!rout_tvalid[1] || !rout_tlast[1] || mon_pkt[1] != held)
+        fail("the flush of output 1 did not find the held packet's last word at the port");
+      while (!p_done[held][1] && cycle < flush_cycle[1] + 16) @(negedge clk);
+      if (!p_done[held][1])
+        fail("held packet not marked done for output 1 within 16 cycles of the limit");
+      if (p_sent[held][1] || !rout_tvalid[1] || !rout_tlast[1] || mon_pkt[1] != held)
+        fail("the held last word of output 1 left the port");
+
+      // Its entry leaves, and the input goes on through output 0
+      guard = 0;
+      while (!p_sent[held+behind][0] && guard < 4000) begin
+        @(negedge clk);
+        guard++;
+      end
+      sent_behind = 0;
+      for (int p = held + 1; p <= held + behind; p++) sent_behind += int'(p_sent[p][0]);
+      if (sent_behind != behind)
+        fail($sformatf(
+             "input 1 held up behind the dead output: %0d of %0d packets sent on output 0",
+             sent_behind,
+             behind
+             ));
+      if (!p_sent[held][0]) fail("held packet not sent on output 0");
+      for (int p = held + 1; p <= held + behind; p++) begin
+        if (!p_done[p][1]) fail($sformatf("packet %0d behind the held last word not released", p));
+      end
+      if (!out_closed[1]) fail("output 1 opened before the held last word was accepted");
+      if (!rout_tvalid[1] || !rout_tlast[1] || mon_pkt[1] != held)
+        fail("the held last word of output 1 left the port");
+
+      // The word is taken at last, counts as a sent packet, and output 1
+      // resumes with the packets that arrive after it
+      @(negedge clk);
+      hold_pkt[1] = -1;
+      run_cycles(20);
+      if (!p_sent[held][1]) fail("held packet not sent whole on output 1");
+      if (seen_packets[1] != sent_before + 1)
+        fail($sformatf("held packet: %0d packets counted on output 1", seen_packets[1] - sent_before
+             ));
+      if (seen_out_flushed[1] + que_flushed[1] != released_before + behind)
+        fail($sformatf(
+             "held packet: %0d packets released behind it on output 1, expected %0d",
+             seen_out_flushed[1] + que_flushed[1] - released_before,
+             behind
+             ));
+      for (int k = 0; k < 3; k++) new_packet(1, 6, 3);
+      drain(3000);
+      for (int p = held + behind + 1; p < packets; p++) begin
+        if (!p_sent[p][1]) fail($sformatf("packet %0d not sent on output 1 after the flush", p));
+      end
+    end
+    cfg_holdoff[1] <= 0;
 
     // Output 1 disabled at offsets around the last input word of a multicast packet
     ready_percent[0] = 100;
