@@ -2047,7 +2047,7 @@ Between packets, ``rin_tready`` of input i is high only while the ring has at le
 
 Because admission keeps ceil(MAX_WORDSi / 2) ring words free for the next packet, input i can hold at most 2 (2^``RTR_RING_ADDR_W`` - ceil(MAX_WORDSi / 2)) packet words waiting before ``rin_tready`` falls. At the reset MAX_WORDS of 256 this is 768 words in the default build and 256 words in the small build. A source that must never be stalled needs its backlog to stay within this limit while it waits for its turns, which can take up to the service bound given below. Software can raise the limit by setting MAX_WORDSi to the longest packet that the source sends (in the small build, MAX_WORDS of 128 gives 384 words and 64 gives 448 words).
 
-A valid entry holds the packet's ring start, L, its destination mask, a poisoned flag and one done bit per output. A done bit is set when the entry is written if the output is not a destination or is closed, when the output accepts the packet's last word, or when the output abandons or sweeps the packet (see Closing and flushing). An entry leaves the queue, and its ring words become free, when it is the oldest valid entry and every done bit is set. At most one entry per input leaves per cycle.
+A valid entry holds the packet's ring start, L, its destination mask, a poisoned flag and one done bit per output. A done bit is set when the entry is written if the output is not a destination or is closed, when the output accepts the packet's last word or a flush finds that word at its port, or when the output abandons or sweeps the packet (see Closing and flushing). An entry leaves the queue, and its ring words become free, when it is the oldest valid entry and every done bit is set. At most one entry per input leaves per cycle.
 
 Outputs
 -------
@@ -2084,7 +2084,7 @@ Clearing OUT_ENABLE's bit o closes the output at the edge at which the write tak
 The hold-off count of output o counts the edges at which ``rout_tvalid`` is high and ``rout_tready`` is low, as the core sees them, and restarts at zero at every edge at which a word is accepted or ``rout_tvalid`` is low. While W_SAFE forces the handshakes it stops and keeps its value, so test mode never flushes. When it reaches HOLDOFFo (not zero), output o flushes:
 
 * The word presented stays on the port unchanged until it is accepted, as AXI4-Stream requires.
-* The packet being sent, the packets that the output has begun to read and a packet chosen but not begun are released for o without more words being sent, and each counts in FLUSHEDo. Every other packet waiting for o is released by the closed level as above. When the presented word is a packet's last word, that packet is not cut: it keeps its ``tlast``, counts in PACKETS_OUTo when the word is accepted, and not in FLUSHEDo.
+* The packet being sent, the packets that the output has begun to read and a packet chosen but not begun are released for o without more words being sent, and each counts in FLUSHEDo. Every other packet waiting for o is released by the closed level as above. When the presented word is a packet's last word, that packet is not cut. It is marked done for o by the flush like the others, keeps its ``tlast``, counts in PACKETS_OUTo if the word is accepted, and does not count in FLUSHEDo.
 * FLUSHESo counts and the FLUSH cause of output o is set.
 * The output stays closed until the presented word is accepted, and then opens and resumes with the next packet that waits for it.
 
