@@ -682,7 +682,7 @@ The scheduler registers the heads of every queue and takes one in the next cycle
 
 The output reads one ring word per read, in cycles where the slot phase equals its index, so each output has half of every ring's read port and the two outputs never meet. Read data is registered straight from the macro and written into a four-entry buffer with its check bits in the next stage, and it is corrected as it loads the output register. Beside the buffer, the check bits of the word read are recomputed in that stage and the syndrome is decoded in the next. A single error goes to the walk of its ring, which registers it four cycles after the read was issued, and a double error reaches the queue in the same cycle. Up to three packets can be open at once, from the one at the port to the one being read, so 2-word packets can follow each other without a gap. Whether the buffer has room for one more read is a TMR flag registered from the next pointers, so a read decision starts from flip-flops, and each buffer entry has its own check, so that the head pointer selects a syndrome rather than feeding an encoder. A backlogged output therefore sends a packet of L words in L + (L mod 2) cycles. The output register (data, start, poison, last and valid) is three copies with the vote at the port, so an upset during a long hold-off never changes a presented word.
 
-The hold-off count runs on the core's view of the handshake and stops while the wrapper forces it. We keep it plus one and compare it with the limit in two halves, so the flush decision has no carry across all 24 bits. At the limit the output raises its closed level, hands back every open packet and its choice as done (one per cycle), and keeps the presented word until it is accepted. When that word is a packet's last, the packet is not cut. It stays open while the packets behind it are handed back, and it retires as a sent packet when the word is accepted. Note that its entry is held until then, and entries leave their queue in order, so a receiver that never takes that word also holds the input's later entries.
+The hold-off count runs on the core's view of the handshake and stops while the wrapper forces it. We keep it plus one and compare it with the limit in two halves, so the flush decision has no carry across all 24 bits. At the limit the output raises its closed level, hands back every open packet and its choice as done (one per cycle), and keeps the presented word until it is accepted. When that word is a packet's last, the packet is not cut, but it is handed back as done in the flush's first cycle like the others, so its entry never waits for a receiver that may be dead. We tell it apart by the load state, which still marks the front packet wholly loaded in that cycle, and keep it out of FLUSHEDo. Its word stays in the output register and counts as a sent packet if it is accepted.
 
 Ring ports and upsets
 ~~~~~~~~~~~~~~~~~~~~~
