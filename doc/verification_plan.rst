@@ -210,7 +210,7 @@ In a clean ``bash .ci/run`` of this state on eight cores, ``make coverage`` reac
      - 155 of 155 (100%)
      - 234 of 234 (100%)
 
-``mlg_rtr_core``, ``mlg_rtr_top`` and ``mlg_rtr_wrapper`` hold only instances and continuous assignments, so they have no points. Before ``tlast_drops`` and ``flush_held_last`` the harness tests missed three of these points, which only the unit tests reached: the idle state after an idle packet of one word, the idle state after a length drop at a word with ``tlast``, and the done mark of a packet abandoned behind a held last word.
+``mlg_rtr_core``, ``mlg_rtr_top`` and ``mlg_rtr_wrapper`` hold only instances and continuous assignments, so they have no points. ``tlast_drops`` reaches two points that the other harness tests miss: the idle state after an idle packet of one word and the idle state after a length drop at a word with ``tlast``.
 
 The bound checker of ``ordering_cases_rtr`` once allowed a full queue one cycle less than the 16 cycles in which it is released, and failed that test until its window was corrected.
 
