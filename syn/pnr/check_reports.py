@@ -8,6 +8,9 @@ from pathlib import Path
 
 CORNERS = ("slow", "fast")
 CHECKS = ("setup", "hold")
+# Required clock periods in ns, and the step of the report's rounding
+PERIODS = {"clk": 1000.0 / 96.0, "wrck": 40.0}
+PERIOD_STEP = 0.001
 
 
 def read_sections(path):
@@ -75,8 +78,12 @@ def main():
 
     clocks = {key.split()[1]: value for key, value in sections.get("clocks", {}).items()
               if re.fullmatch(r"clock \S+ period", key)}
-    if "clk" not in clocks:
-        faults.append("clock clk is not defined")
+    for name, required in PERIODS.items():
+        period = clocks.get(name)
+        if period is None:
+            faults.append(f"clock {name} is not defined")
+        elif abs(period - required) > PERIOD_STEP / 2:
+            faults.append(f"clock {name} period {period:.3f} ns, required {required:.3f} ns")
 
     timing = []
     for corner in CORNERS:
@@ -100,7 +107,7 @@ def main():
             figures.append(f"{check} WNS {worst:.3f} TNS {total:.3f}")
         timing.append(f"{corner} " + ", ".join(figures))
 
-    periods = ", ".join(f"{name} {period:.2f} ns" for name, period in clocks.items())
+    periods = ", ".join(f"{name} {period:.3f} ns" for name, period in clocks.items())
     def count(value):
         return "?" if value is None else f"{value:.0f}"
 
