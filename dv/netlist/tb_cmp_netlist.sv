@@ -1,12 +1,12 @@
 // Packet test of the synthesized compressor netlist, from X, with expected values from the reference model
-`timescale 1ns / 10ps
+`timescale 1ns / 1ps
 
 // One copy bit of channel 1's APID register, as synthesis names it
 `define MLG_CMP_UPSET_NET dut.\u_core.u_host.g_apid[1].u_apid.u_copy1 .copy_q[3]
 
 module tb;
 
-  localparam real CLK_PERIOD = 10.42;
+  localparam real CLK_PERIOD = 1000.0 / 96.0;
   localparam real WRCK_PERIOD = 40.0;
   localparam int RESET_CYCLES = 10;
   // The core leaves reset at the second rising edge after rst_n rises, and

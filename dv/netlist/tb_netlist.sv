@@ -1,5 +1,5 @@
 // Top-level test of the synthesized netlist, from X, with expected values from the reference model
-`timescale 1ns / 10ps
+`timescale 1ns / 1ps
 
 `ifndef MLG_CHANNELS
 `define MLG_CHANNELS 4
@@ -15,7 +15,7 @@
 module tb;
 
   localparam NUM_CHANNELS = `MLG_CHANNELS;
-  localparam real CLK_PERIOD = 10.42;
+  localparam real CLK_PERIOD = 1000.0 / 96.0;
   localparam real WRCK_PERIOD = 40.0;
   localparam int RESET_CYCLES = 10;
   // The core leaves reset at the second rising edge after rst_n rises and

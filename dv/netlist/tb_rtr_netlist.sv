@@ -1,5 +1,5 @@
 // Packet test of the synthesized router netlist, from X, with expected values from the reference model
-`timescale 1ns / 10ps
+`timescale 1ns / 1ps
 
 `ifndef MLG_RTR_INPUTS
 `define MLG_RTR_INPUTS 4
@@ -17,7 +17,7 @@ module tb;
 
   localparam int IN = `MLG_RTR_INPUTS;
   localparam int OUT = `MLG_RTR_OUTPUTS;
-  localparam real CLK_PERIOD = 10.42;
+  localparam real CLK_PERIOD = 1000.0 / 96.0;
   localparam real WRCK_PERIOD = 40.0;
   localparam int RESET_CYCLES = 10;
   // rin_tready of a disabled input must be high once the reset
