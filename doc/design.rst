@@ -261,12 +261,14 @@ APB has no valid and ready pair that could simply be cut. ``mlg_wrapper_safe`` k
 
 The W_SAFE synchronizer is set by ``rst_n`` rather than cleared, and the forcing also stays on while the core's synchronized reset is low. That reset comes from the one reset synchronizer in ``mlg_top``, which feeds both the core and the wrapper. The hold therefore never ends while the core is still in reset, even when the two synchronizers resolve a late release one edge apart, and in W_SAFE no gap opens. Outside W_SAFE nothing of this shows at the pins, because the core holds all its valid and ready outputs low in reset. The same mechanism gives an APB access that was open at the core when the reset came a fresh setup phase afterwards. ``wrstn`` does not touch the synchronizer: it only returns the WIR to WS_BYPASS, and the forcing then ends through the two ``clk`` edges like any instruction change, never in the middle of a cycle.
 
-The paths from the ``wrck`` flip-flops into the ``clk`` domain and back (WIR to the cell multiplexers, update stages to the core, core outputs to the capture) are test-mode paths: they are static while ``clk`` runs freely and are used only with ``clk`` stopped. The only crossing in functional operation is the W_SAFE select into ``mlg_sync``. The constraints can therefore treat ``wrck`` and ``clk`` as asynchronous clock groups.
+The paths from the ``wrck`` flip-flops into the ``clk`` domain and back (WIR to the cell multiplexers, update stages to the core, core outputs to the capture) are test-mode paths: they are static while ``clk`` runs freely and are used only with ``clk`` stopped. The only crossing in functional operation is the W_SAFE select into ``mlg_sync``. The constraints therefore cut every path between ``wrck`` and ``clk`` except that one, and bound its data path to half a ``clk`` period, so a new select always reaches the first synchronizer flip-flop before the second ``clk`` edge after the WIR update.
 
 Timing
 ------
 
-The core clock is 96 MHz (10.42 ns). The paths that set it are the macro read (about 9.1 ns to the flip-flop at the macro), the SECDED decodes of 72 and 161 bits, the conv1 compare, the conv2 popcount and the APB read multiplexer. Each is given a pipeline stage of its own.
+The core clock is 96 MHz (10.417 ns). The paths that set it are the macro read (about 9.1 ns to the flip-flop at the macro), the SECDED decodes of 72 and 161 bits, the conv1 compare, the conv2 popcount and the APB read multiplexer. Each is given a pipeline stage of its own.
+
+The constraints of the three tops in ``syn/`` are the only ones. In a top, ``rst_n`` only reaches the reset synchronizer and the W_SAFE synchronizer, so its path is cut. When ``mlg_core`` or a unit is synthesized alone with them, ``rst_n`` keeps its port budget, and the synchronous release that the core expects is timed for recovery and removal.
 
 Two loops are shortened without changing any latency. The hasher uses the same 68 generator rows for every tile, so it computes each cycle's six rows a cycle ahead: the acceptance rows from the seed in every cycle, and the rows of each step from the last row of the cycle before. The accumulators then see only registered rows. The token bucket sums the level with and without the packet charge in parallel, each with its clip test folded into one three-input sum (the sign of L + step - depth - 1), and the frame end only picks one result at the end of the cycle.
 
