@@ -112,7 +112,6 @@ module mlg_ingest #(
   reg                     ing_eol_s1;
   reg                     ing_eof_s1;
   reg  [      FCFG_W-1:0] ing_cfg_s1;
-  reg                     ing_wdg_s1;
   reg                     ing_accepted_s1;
 
   wire                    ing_accept;
@@ -128,6 +127,7 @@ module mlg_ingest #(
 
   wire                    ing_in_frame_s1;
   wire                    ing_wdg_abort_s1;
+  wire                    ing_held_s1;
   wire                    ing_restart_s1;
   wire                    ing_start_s1;
   wire                    ing_checked_s1;
@@ -205,11 +205,9 @@ module mlg_ingest #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ing_valid_s1    <= 1'b0;
-      ing_wdg_s1      <= 1'b0;
       ing_accepted_s1 <= 1'b0;
     end else begin
       ing_valid_s1    <= ing_accept & cfg_enable;
-      ing_wdg_s1      <= hst_wdg_fire & cfg_enable;
       ing_accepted_s1 <= ing_accept;
     end
   end
@@ -238,14 +236,21 @@ module mlg_ingest #(
   end
 
   // Old frame termination
-  // A watchdog abort and a start of frame can meet in one cycle. The
-  // watchdog then ends the old frame, and the pixel is taken as if the
-  // channel were dropping.
+  // The watchdog's fire comes from its register one cycle after the cycle
+  // it fires in, so it meets the pixel of that cycle here in stage 1 and is
+  // used without another register. The abort ends the old frame first, and
+  // the pixel is taken as if the channel were dropping.
   assign ing_in_frame_s1 = (ing_state_r == ST_FRAME);
-  assign ing_wdg_abort_s1 = ing_in_frame_s1 & ing_wdg_s1;
-  assign ing_restart_s1 = ing_in_frame_s1 & ~ing_wdg_s1 & ing_valid_s1 & ing_sof_s1;
+  assign ing_wdg_abort_s1 = ing_in_frame_s1 & hst_wdg_fire;
+  assign ing_restart_s1 = ing_in_frame_s1 & ~hst_wdg_fire & ing_valid_s1 & ing_sof_s1;
   assign ing_start_s1 = ing_valid_s1 & ing_sof_s1;
-  assign ing_checked_s1 = ing_start_s1 | (ing_valid_s1 & ing_in_frame_s1 & ~ing_wdg_s1);
+  assign ing_checked_s1 = ing_start_s1 | (ing_valid_s1 & ing_in_frame_s1 & ~hst_wdg_fire);
+
+  // Frame held, for the watchdog
+  // The state register still shows a frame that the watchdog cuts in this
+  // cycle. We mask it, because the watchdog would otherwise count this cycle
+  // and, with a limit of 1, fire a second time for the same frame.
+  assign ing_held_s1 = ing_in_frame_s1 & ~hst_wdg_fire;
 
   // Pixel position
   assign ing_px_x_s1 = ing_start_s1 ? {PIX_COORD_W{1'b0}} : ing_x_r;
@@ -473,7 +478,7 @@ module mlg_ingest #(
   assign ing_err_valid    = ing_err_valid_r;
   assign ing_err_kind     = ing_err_kind_r;
   assign ing_sof_taken    = ing_sof_taken_r;
-  assign ing_in_frame     = ing_in_frame_s1;
+  assign ing_in_frame     = ing_held_s1;
   assign ing_pix_accepted = ing_accepted_s1;
   assign ing_overload     = ing_overload_r;
 

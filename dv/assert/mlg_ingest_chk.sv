@@ -4,6 +4,7 @@ module mlg_ingest_chk (
     input logic       rst_n,
     input logic       pix_tready,
     input logic       cfg_enable,
+    input logic       hst_wdg_fire,
     input logic       ing_pix_valid,
     input logic       ing_pix_sof,
     input logic       ing_pix_eol,
@@ -26,6 +27,7 @@ module mlg_ingest_chk (
 
   localparam logic [1:0] ST_FRAME = 2'd1;
   localparam logic [1:0] ST_DROP = 2'd2;
+  localparam logic [2:0] MAL_SOF_IN_FRAME = 3'd0;
   localparam logic [2:0] MAL_LAST = 3'd5;
   localparam logic [2:0] FLAG_WATCHDOG = 3'b010;
   localparam logic [2:0] FLAG_INGEST = 3'b100;
@@ -72,6 +74,21 @@ module mlg_ingest_chk (
   a_abort_with_sof :
   assert property (@(posedge clk) disable iff (!rst_n) ing_abort && ing_pix_valid |-> ing_pix_sof);
 
+  // A watchdog fire cuts the frame in progress with the watchdog flag, and a
+  // start of frame beside it is no SOF_IN_FRAME error
+  a_wdg_abort :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hst_wdg_fire && ing_state_r == ST_FRAME && cfg_enable ##1 cfg_enable |=>
+      ing_abort && ing_abort_flags == FLAG_WATCHDOG);
+  a_wdg_no_restart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hst_wdg_fire && ing_state_r == ST_FRAME && cfg_enable |=>
+      !(ing_err_valid && ing_err_kind == MAL_SOF_IN_FRAME));
+
+  // The cycle of a fire is not counted, so fires are never back to back
+  a_wdg_single :
+  assert property (@(posedge clk) disable iff (!rst_n) hst_wdg_fire |=> !hst_wdg_fire);
+
   // A disabled channel is silent
   a_disabled_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -94,6 +111,7 @@ bind mlg_ingest mlg_ingest_chk u_ingest_chk (
     .rst_n            (rst_n),
     .pix_tready       (pix_tready),
     .cfg_enable       (cfg_enable),
+    .hst_wdg_fire     (hst_wdg_fire),
     .ing_pix_valid    (ing_pix_valid),
     .ing_pix_sof      (ing_pix_sof),
     .ing_pix_eol      (ing_pix_eol),
