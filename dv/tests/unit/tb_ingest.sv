@@ -1,4 +1,4 @@
-// Unit test of mlg_ingest against a model of the frame, dead-pixel and token rules
+// Unit test of mlg_ingest and its watchdog against a model of the frame, dead-pixel and watchdog rules
 module tb;
 
   localparam int NUM_CHANNELS = 1;
@@ -7,6 +7,7 @@ module tb;
   localparam int FCFG_SWAP = 2;
   localparam int DEAD_ENTRIES = 16;
   localparam int WATCHDOG_CYCLES = 3000000;
+  localparam int WDG_W = 24;
   // Pipeline latency of a pixel or an abort, and of a frame end decision
   localparam int PIX_LATENCY = 3;
   localparam int DECISION_DELAY = 2;
@@ -15,6 +16,8 @@ module tb;
   localparam int ERR_LATEST = 3;
   localparam int SOF_EARLIEST = 1;
   localparam int SOF_LATEST = 3;
+  // The watchdog's fire leaves its register one cycle after its firing cycle
+  localparam int WDG_LATENCY = 1;
   localparam int IMG_MAX = 64;
 
   localparam logic [2:0] MAL_SOF_IN_FRAME = 3'd0;
@@ -32,7 +35,9 @@ module tb;
     M_DROP
   } mstate_t;
 
+  // An idle beat holds pix_tvalid low for one cycle
   typedef struct packed {
+    logic        idle;
     logic [15:0] data;
     logic        sof;
     logic        eol;
@@ -71,7 +76,10 @@ module tb;
   logic [11:0] cfg_fill = 12'h000;
   logic [DEAD_ENTRIES*32-1:0] cfg_dead_table = '0;
   logic [FCFG_W-1:0] cfg_frame_cfg = '0;
-  logic hst_wdg_fire = 1'b0;
+  logic [WDG_W-1:0] cfg_wdg_limit = '0;
+  logic hst_wdg_fire;
+  logic wdg_fire;
+  logic tb_wdg_fire = 1'b0;
   logic tlm_frame_done = 1'b0;
   logic ing_pix_valid;
   logic [11:0] ing_pix_data;
@@ -128,6 +136,20 @@ module tb;
       .ing_overload    (ing_overload)
   );
 
+  // The watchdog as the host wires it, beside fire pulses of the testbench's own
+  mlg_watchdog #(
+      .LIMIT_W(WDG_W)
+  ) u_watchdog (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg_wdg_limit   (cfg_wdg_limit),
+      .ing_in_frame    (ing_in_frame),
+      .ing_pix_accepted(ing_pix_accepted),
+      .hst_wdg_fire    (wdg_fire)
+  );
+
+  assign hst_wdg_fire = wdg_fire | tb_wdg_fire;
+
   always #5 clk = ~clk;
 
   // Test state
@@ -141,6 +163,8 @@ module tb;
   bit hold_swap = 1'b0;
   int wdg_request = 0;
   int wdg_random_pct = 0;
+  // Fire of the testbench in the current cycle, on the port one cycle later
+  logic wdg_pulse = 1'b0;
   int enable_stable = 0;
 
   // Model state
@@ -152,7 +176,10 @@ module tb;
   int exp_frame_end[$];
   err_t exp_err[$];
   int exp_sof[$];
-  bit m_in_frame_hist[4];
+  bit m_held_last = 1'b0;
+  int m_wdg_count = 0;
+  bit m_wdg_due = 1'b0;
+  bit m_wdg_fire_last = 1'b0;
   bit accepted_last = 1'b0;
   bit rst_last = 1'b0;
   int m_flight = 0;
@@ -173,11 +200,13 @@ module tb;
   int n_sof_taken = 0;
   int n_accepted = 0;
   int n_overload = 0;
+  int n_wdg_fire = 0;
   int total_frame_end = 0;
   int total_pix = 0;
   int total_err = 0;
   int total_kind[6];
   int total_wdg = 0;
+  int total_wdg_fire = 0;
 
   // Output image of the last frame, for the spot checks
   logic [11:0] img_data[IMG_MAX][IMG_MAX];
@@ -314,9 +343,28 @@ module tb;
     end
   endtask
 
+  // Watchdog rule: count the cycles in which a partial frame is held and no
+  // pixel is accepted, restart at every pixel, and fire in the cycle after
+  // the count reaches the limit
+  task automatic m_watchdog_count(input bit held, input bit accepted);
+    if (held && !accepted && cfg_wdg_limit != 0) begin
+      m_wdg_count++;
+      if (m_wdg_count == int'(cfg_wdg_limit)) begin
+        m_wdg_due   = 1'b1;
+        m_wdg_count = 0;
+      end
+    end else begin
+      m_wdg_count = 0;
+    end
+  endtask
+
   task automatic m_reset();
     m_state = M_IDLE;
     m_flight = 0;
+    m_wdg_count = 0;
+    m_wdg_due = 1'b0;
+    m_wdg_fire_last = 1'b0;
+    m_held_last = 1'b0;
     m_x = 0;
     m_y = 0;
     exp_out.delete();
@@ -419,10 +467,13 @@ module tb;
       void'(exp_sof.pop_front());
     end
 
-    // Status
+    // Status, and the watchdog's fire, exact cycle
     if (ing_pix_accepted !== accepted_last) fail("pix_accepted differs");
-    if (enable_stable >= 3 && ing_in_frame !== m_in_frame_hist[1]) begin
-      fail($sformatf("in_frame %b, expected %b", ing_in_frame, m_in_frame_hist[1]));
+    if (enable_stable >= 3 && ing_in_frame !== m_held_last) begin
+      fail($sformatf("in_frame %b, expected %b", ing_in_frame, m_held_last));
+    end
+    if (wdg_fire !== m_wdg_fire_last) begin
+      fail($sformatf("watchdog fire %b, expected %b", wdg_fire, m_wdg_fire_last));
     end
   endtask
 
@@ -446,6 +497,10 @@ module tb;
     end
     if (ing_sof_taken) n_sof_taken++;
     if (ing_overload) n_overload++;
+    if (wdg_fire) begin
+      n_wdg_fire++;
+      total_wdg_fire++;
+    end
     if (ing_pix_valid) begin
       n_pix++;
       total_pix++;
@@ -471,6 +526,7 @@ module tb;
     bit accepted;
     beat_t b;
     accepted = pix_tvalid && pix_tready;
+    b.idle = 1'b0;
     b.data = pix_tdata;
     b.sof = pix_tuser[0];
     b.eol = pix_tuser[1];
@@ -482,25 +538,30 @@ module tb;
       if (ing_pix_valid || ing_abort || ing_frame_end || ing_err_valid || ing_sof_taken)
         fail("output active in reset");
       accepted_last <= 1'b0;
-      for (int i = 0; i < 4; i++) m_in_frame_hist[i] = 1'b0;
     end else begin
       if (rst_last && pix_tready !== 1'b1) fail("ready low out of reset");
       check_outputs();
       count_outputs();
       if (accepted) n_accepted++;
 
+      // The fire of this cycle aborts before its pixel is taken
+      m_wdg_fire_last = m_wdg_due;
       if (cfg_enable) begin
         if (tlm_frame_done && m_flight > 0) m_flight--;
-        if (hst_wdg_fire && m_state == M_FRAME) m_abort(FLAG_WATCHDOG, cycle);
+        if ((wdg_pulse || m_wdg_due) && m_state == M_FRAME) m_abort(FLAG_WATCHDOG, cycle);
+        m_wdg_due   = 1'b0;
+        m_held_last = (m_state == M_FRAME);
+        m_watchdog_count(m_held_last, accepted);
         if (accepted) m_pixel(b, cycle);
         if (ing_frame_end) done_due.push_back(cycle + $urandom_range(1, 40));
       end else begin
-        m_state  = M_IDLE;
+        m_state = M_IDLE;
         m_flight = 0;
+        m_wdg_count = 0;
+        m_wdg_due = 1'b0;
+        m_held_last = 1'b0;
       end
       accepted_last <= accepted;
-      m_in_frame_hist[1] = m_in_frame_hist[0];
-      m_in_frame_hist[0] = (m_state == M_FRAME);
     end
     rst_last <= rst_n;
     cycle <= cycle + 1;
@@ -529,9 +590,12 @@ module tb;
     bit taken;
     taken = pix_tvalid && pix_tready;
     if (!pix_tvalid || taken) begin
+      beat_t b;
+      b.idle = 1'b1;
       if (source.size() > 0 && !hold_source && $urandom_range(0, 99) >= bubble_pct) begin
-        beat_t b;
         b = source.pop_front();
+      end
+      if (!b.idle) begin
         pix_tdata  <= b.data;
         pix_tuser  <= {b.eol, b.sof};
         pix_tlast  <= b.eof;
@@ -543,11 +607,16 @@ module tb;
         pix_tlast  <= 1'($urandom);
       end
     end
-    if (wdg_request > 0) begin
-      hst_wdg_fire <= 1'b1;
-      wdg_request  <= 0;
+    // Our own fire pulses stand in for the watchdog only while it is off,
+    // and like its fire they never come in two cycles in a row
+    tb_wdg_fire <= wdg_pulse;
+    if (wdg_pulse || cfg_wdg_limit != 0) begin
+      wdg_pulse <= 1'b0;
+    end else if (wdg_request > 0) begin
+      wdg_pulse   <= 1'b1;
+      wdg_request <= 0;
     end else begin
-      hst_wdg_fire <= ($urandom_range(0, 9999) < wdg_random_pct);
+      wdg_pulse <= ($urandom_range(0, 9999) < wdg_random_pct);
     end
     if (churn_cfg) cfg_frame_cfg <= {22'($urandom), $urandom} | (FCFG_W'(hold_swap) << FCFG_SWAP);
   end
@@ -565,6 +634,7 @@ module tb;
     beat_t b;
     int pick;
     pick = $urandom_range(0, 9);
+    b.idle = 1'b0;
     b.data = (pick < 2) ? {4'($urandom), 12'hFFF} : (pick < 4) ? {4'($urandom), 12'h000} : 16'($urandom);
     b.sof = (x == 0 && y == 0);
     b.eol = (x == w - 1);
@@ -574,6 +644,13 @@ module tb;
 
   task automatic push_frame(input int w, input int h);
     for (int y = 0; y < h; y++) for (int x = 0; x < w; x++) source.push_back(make_beat(x, y, w, h));
+  endtask
+
+  task automatic push_idle(input int cycles);
+    beat_t b;
+    b = '0;
+    b.idle = 1'b1;
+    repeat (cycles) source.push_back(b);
   endtask
 
   // A frame with faults: each beat may lose or gain a marker, vanish or repeat
@@ -606,8 +683,11 @@ module tb;
   task automatic wait_drained();
     int limit;
     limit = 0;
+    // A held frame that the watchdog will cut counts as traffic
     while ((source.size() > 0 || pix_tvalid || exp_out.size() > 0 || exp_frame_end.size() > 0 ||
-            exp_err.size() > 0 || exp_sof.size() > 0) && limit < 200000) begin
+            exp_err.size() > 0 || exp_sof.size() > 0 ||
+            (cfg_enable && cfg_wdg_limit != 0 && (m_state == M_FRAME || m_wdg_due))) &&
+           limit < 200000) begin
       @(posedge clk);
       limit++;
     end
@@ -624,6 +704,7 @@ module tb;
     n_sof_taken = 0;
     n_accepted = 0;
     n_overload = 0;
+    n_wdg_fire = 0;
     exp_overload = 0;
   endtask
 
@@ -745,7 +826,7 @@ module tb;
 
     // Start of frame with end of line: two errors, the new frame passes nothing
     push_faulty_frame(w, h, 0, 2 * w + 4);
-    source.push_back(beat_t'{data: 16'h0123, sof: 1'b1, eol: 1'b1, eof: 1'b0});
+    source.push_back(beat_t'{idle: 1'b0, data: 16'h0123, sof: 1'b1, eol: 1'b1, eof: 1'b0});
     source.push_back(make_beat(1, 0, w, h));
     push_frame(w, h);
     expect_counts("sof with eol", 2 * w + 4 + w * h, 1, 1, 2, 1, 1, 0, 0, 0, 0);
@@ -818,6 +899,101 @@ module tb;
     push_frame(w, h);
     expect_counts("frame limit released", w * h, 0, 1, 1, 0, 0, 0, 0, 0, 0);
     hold_swap = 1'b0;
+  endtask
+
+  // Watchdog counts of a directed case, by the rule
+  task automatic expect_watchdog(input string name, input int fires);
+    wait_drained();
+    if (n_wdg_fire != fires || n_abort_wdg != fires) begin
+      fail($sformatf(
+           "%s: %0d watchdog fires and %0d watchdog aborts, expected %0d",
+           name,
+           n_wdg_fire,
+           n_abort_wdg,
+           fires
+           ));
+    end
+  endtask
+
+  // A frame of 32x32 pixels cut by the watchdog, followed after a gap by a
+  // new frame. The count reaches the limit in the limit-th idle cycle, and
+  // the watchdog fires in the next one, so a start of frame after a gap of
+  // at least the limit finds the old frame aborted.
+  task automatic watchdog_gap_case(input int limit, input int lines, input int gap);
+    int w;
+    int h;
+    int fires;
+    string name;
+    w = 32;
+    h = 32;
+    fires = (gap >= limit) ? 1 : 0;
+    name = $sformatf("watchdog %0d, %0d lines, gap %0d", limit, lines, gap);
+    cfg_wdg_limit = WDG_W'(limit);
+    push_faulty_frame(w, h, 0, lines * w);
+    push_idle(gap);
+    push_frame(w, h);
+    expect_watchdog(name, fires);
+    expect_counts(name, lines * w + w * h, 1, 2, 0, 1 - fires, 0, 0, 0, 0, 0);
+    cfg_wdg_limit = '0;
+  endtask
+
+  // A pixel without SOF in the firing cycle is discarded. Line 20 stops at
+  // x = 6, and after the gap its last pixel arrives with EOL, which inside
+  // the frame would be a short line.
+  task automatic watchdog_eol_case(input int limit, input int gap);
+    int w;
+    int h;
+    int fires;
+    string name;
+    w = 32;
+    h = 32;
+    fires = (gap >= limit) ? 1 : 0;
+    name = $sformatf("watchdog %0d, eol after gap %0d", limit, gap);
+    cfg_wdg_limit = WDG_W'(limit);
+    push_faulty_frame(w, h, 0, 20 * w + 6);
+    push_idle(gap);
+    for (int x = w - 1; x < w + 3; x++) source.push_back(make_beat(x % w, 20 + x / w, w, h));
+    push_frame(w, h);
+    expect_watchdog(name, fires);
+    expect_counts(name, 20 * w + 6 + w * h, 1, 2, 0, 0, 1 - fires, 0, 0, 0, 0);
+    cfg_wdg_limit = '0;
+  endtask
+
+  // The watchdog against the rule, with exact idle gaps around its firing cycle
+  task automatic watchdog_cases();
+    int w;
+    int h;
+    w = 32;
+    h = 32;
+    set_geometry(2, 2);
+    clear_counts();
+
+    // Start of frame one cycle early, in the firing cycle, and one cycle late
+    watchdog_gap_case(10, 16, 9);
+    watchdog_gap_case(10, 16, 10);
+    watchdog_gap_case(10, 16, 11);
+
+    // End of line in the firing cycle
+    watchdog_eol_case(33, 32);
+    watchdog_eol_case(33, 33);
+
+    // The smallest limits, with the next frame close behind or far behind
+    for (int limit = 1; limit <= 2; limit++) begin
+      watchdog_gap_case(limit, 20, 1);
+      watchdog_gap_case(limit, 20, 2);
+      watchdog_gap_case(limit, 20, 50);
+    end
+
+    // A frame that starts in the firing cycle and stalls at once is cut as well
+    cfg_wdg_limit = WDG_W'(1);
+    push_faulty_frame(w, h, 0, 20 * w);
+    push_idle(1);
+    push_faulty_frame(w, h, 0, 2);
+    push_idle(1);
+    push_frame(w, h);
+    expect_watchdog("watchdog 1, second frame cut", 2);
+    expect_counts("watchdog 1, second frame cut", 20 * w + 2 + w * h, 2, 2, 0, 0, 0, 0, 0, 0, 0);
+    cfg_wdg_limit = '0;
   endtask
 
   // The smallest frame reaches the limit at its last pixel, and a disable
@@ -894,8 +1070,9 @@ module tb;
   endtask
 
   // Random traffic: faults, bubbles, watchdog, settings churn, resets, enables
+  // A watchdog limit of zero leaves the watchdog off and takes our own fire pulses
   task automatic random_phase(input int w_tiles, input int h_tiles, input int frames,
-                              input int fault_per_mille);
+                              input int fault_per_mille, input int wdg_limit = 0);
     int w;
     int h;
     w = 16 * w_tiles;
@@ -907,6 +1084,7 @@ module tb;
     cfg_sat_level    = 12'($urandom_range(0, 4095));
     cfg_fill         = 12'($urandom);
     random_dead_table(w, h);
+    cfg_wdg_limit = WDG_W'(wdg_limit);
     set_enable(1'b1);
     for (int f = 0; f < frames; f++) begin
       int cut;
@@ -918,6 +1096,7 @@ module tb;
       end
       wait_drained();
     end
+    cfg_wdg_limit = '0;
   endtask
 
   initial begin
@@ -930,6 +1109,7 @@ module tb;
 
     // Nothing is accepted until enabled, but the channel is always ready
     set_enable(1'b1);
+    watchdog_cases();
     directed_cases();
     frame_limit_cases();
     dead_pixel_cases();
@@ -951,6 +1131,13 @@ module tb;
     for (int round = 0; round < 40; round++) begin
       bubble_pct = $urandom_range(0, 60);
       random_phase($urandom_range(1, 4), $urandom_range(1, 3), 6, $urandom_range(0, 6));
+    end
+
+    // The watchdog with short limits on random traffic
+    for (int round = 0; round < 20; round++) begin
+      bubble_pct = $urandom_range(0, 60);
+      random_phase($urandom_range(1, 3), $urandom_range(1, 2), 4, $urandom_range(0, 4),
+                   $urandom_range(1, 8));
     end
 
     // Reset in mid-traffic
@@ -982,8 +1169,10 @@ module tb;
       if (total_kind[k] < 20) fail($sformatf("only %0d errors of kind %0d", total_kind[k], k));
     end
     if (total_wdg < 10) fail($sformatf("only %0d watchdog aborts", total_wdg));
-    $display("tb_ingest: %0d pixels, %0d frame ends, %0d watchdog aborts, errors by kind %p",
-             total_pix, total_frame_end, total_wdg, total_kind);
+    if (total_wdg_fire < 30) fail($sformatf("only %0d fires of the watchdog", total_wdg_fire));
+    $display(
+        "tb_ingest: %0d pixels, %0d frame ends, %0d watchdog aborts, %0d watchdog fires, errors by kind %p",
+        total_pix, total_frame_end, total_wdg, total_wdg_fire, total_kind);
     if (errors == 0) begin
       $display("PASS tb_ingest");
       $finish;
