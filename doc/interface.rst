@@ -1121,7 +1121,7 @@ Interrupts
 Watchdog
 --------
 
-A channel's watchdog counts the consecutive cycles in which ingest holds a partial frame and accepts no pixel, and restarts at zero at every accepted pixel. When the count reaches WATCHDOG (not zero), the watchdog fires in the next cycle, the frame is aborted as if by a frame error with the watchdog flag, ERR_PIPE.WATCHDOG counts, the WATCHDOG cause is set and the count restarts. The firing cycle is not counted, because the abort leaves ingest without a partial frame, so a frame is aborted at most once, also with a WATCHDOG of 1, and a frame started by a SOF in the firing cycle is counted from the next cycle. For example, with WATCHDOG = 10, a frame that accepts nothing after its pixel in cycle t is aborted in cycle t + 11, and a pixel accepted in cycle t + 11 is handled as if ingest were dropping. When CTRL.ENABLE is cleared in the cycle in which the count reaches WATCHDOG or in the firing cycle, the disable drops the frame with no record, and ERR_PIPE.WATCHDOG still counts. Other channels are not touched. A WATCHDOG value of zero turns the watchdog off.
+A channel's watchdog counts the consecutive cycles in which ingest holds a partial frame and accepts no pixel, and restarts at zero at every accepted pixel. When the count reaches WATCHDOG (not zero), the watchdog fires in the next cycle, the frame is aborted as if by a frame error with the watchdog flag, ERR_PIPE.WATCHDOG counts, the WATCHDOG cause is set and the count restarts. The firing cycle is not counted, because the abort leaves ingest without a partial frame, so a frame is aborted at most once, also with a WATCHDOG of 1, and a frame started by a SOF in the firing cycle is counted from the next cycle. For example, with WATCHDOG = 10, a frame that accepts nothing after its pixel in cycle t is aborted in cycle t + 11, and a pixel accepted in cycle t + 11 is handled as if ingest were dropping. Other channels are not touched. A WATCHDOG value of zero turns the watchdog off.
 
 AXI window
 ----------
