@@ -119,6 +119,8 @@ void Model::reset() {
   flush_edge_.fill(0);
   holdoff_count_.fill(0);
   current_.fill(nullptr);
+  taken_.fill(0);
+  held_.clear();
   was_closed_.fill(true);
   closed_change_.fill(edge_);
   begun_closed_.fill(0);
@@ -530,13 +532,19 @@ void Model::begin_packet(int output, Packet* packet) {
   }
   packet->begun[output] = true;
   current_[output] = packet;
+  taken_[output] = 0;
 }
 
-void Model::output_word(int output) { count(reg_words_out(output)); }
+void Model::output_word(int output) {
+  count(reg_words_out(output));
+  ++taken_[output];
+}
 
 void Model::end_packet(int output, Packet* packet) {
-  packet->done[output] = true;
-  packet->done_edge[output] = edge_;
+  if (!packet->done[output]) {
+    packet->done[output] = true;
+    packet->done_edge[output] = edge_;
+  }
   count(reg_packets_out(output));
   if (packet->poisoned()) {
     count(reg_poisoned(output));
@@ -549,9 +557,11 @@ void Model::end_packet(int output, Packet* packet) {
 }
 
 void Model::cut_packet(int output, Packet* packet) {
-  packet->done[output] = true;
-  packet->done_edge[output] = edge_;
-  count(reg_flushed(output));
+  if (!packet->done[output]) {
+    packet->done[output] = true;
+    packet->done_edge[output] = edge_;
+    count(reg_flushed(output));
+  }
   current_[output] = nullptr;
   last_end_[output] = edge_;
   update_closed(output);
@@ -571,6 +581,16 @@ void Model::holdoff_edge(int output, bool tvalid, bool tready, bool forced) {
   flush_edge_[output] = edge_;
   count(reg_flushes(output));
   evt_status_ |= 1u << output;
+
+  // The packet on the port needs no more ring words for this output, so the
+  // flush marks it done like every other packet waiting here, also when the
+  // held word is its last. Only a cut packet counts as flushed. The edge is
+  // the latest at which the mark is certain.
+  if (Packet* p = current_[output]) {
+    p->done[output] = true;
+    p->done_edge[output] = edge_ + kSweepWindow;
+    if (taken_[output] + 1 < p->words.size()) count(reg_flushed(output));
+  }
   update_closed(output);
 }
 
@@ -608,9 +628,18 @@ void Model::release_done() {
       uint64_t last = 0;
       for (int o = 0; o < config_.outputs; ++o) last = std::max(last, p.done_edge[o]);
       if (edge_ < last + kReleaseMargin + kQueueEntries) break;
+      retire(std::move(q.front()));
       q.pop_front();
     }
   }
+}
+
+void Model::retire(std::unique_ptr<Packet> packet) {
+  for (int o = 0; o < config_.outputs; ++o)
+    if (current_[o] == packet.get()) {
+      held_.push_back(std::move(packet));
+      return;
+    }
 }
 
 void Model::settle() {
@@ -630,7 +659,10 @@ void Model::settle() {
         p->done_edge[o] = edge_;
         count(reg_flushed(o));
       }
-  for (auto& q : queues_) q.clear();
+  for (auto& q : queues_) {
+    for (auto& p : q) retire(std::move(p));
+    q.clear();
+  }
 }
 
 // Faults

@@ -170,6 +170,8 @@ class Model {
   void end_packet(int output, Packet* packet);
   // A cut packet: its presented word was accepted after a flush
   void cut_packet(int output, Packet* packet);
+  // Words of the packet on the port accepted so far
+  size_t words_taken(int output) const { return taken_[output]; }
   void holdoff_edge(int output, bool tvalid, bool tready, bool forced);
   bool flushing(int output) const { return flushing_[output]; }
   uint64_t flush_edge(int output) const { return flush_edge_[output]; }
@@ -246,6 +248,7 @@ class Model {
   void queue_packet(int input);
   void update_closed(int output);
   void release_done();
+  void retire(std::unique_ptr<Packet> packet);
 
   Config config_;
   uint64_t edge_ = 0;
@@ -268,6 +271,10 @@ class Model {
   std::array<uint64_t, kMaxOutputs> flush_edge_{};
   std::array<uint32_t, kMaxOutputs> holdoff_count_{};
   std::array<Packet*, kMaxOutputs> current_{};
+  std::array<size_t, kMaxOutputs> taken_{};
+  // packets that left their queue while a word of theirs is still held at a
+  // port, kept until the next reset
+  std::vector<std::unique_ptr<Packet>> held_;
   std::array<bool, kMaxOutputs> was_closed_{};
   std::array<uint64_t, kMaxOutputs> closed_change_{};
   // packets begun since the output closed, and the edge its last one ended

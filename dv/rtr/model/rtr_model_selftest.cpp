@@ -377,6 +377,46 @@ void test_outputs() {
   check_eq<uint32_t>(flush.model.counter(reg_packets_out(0)), 1, "a last word on the port at the flush counts as sent");
   check_eq<uint32_t>(flush.model.counter(reg_flushed(0)), 0, "and not as flushed");
 
+  // a held last word never keeps its entry: it leaves once its other
+  // outputs are done, and the word counts as sent if it is taken later
+  Driver dead(default_build());
+  dead.write(kRegDefaultRoute, 0x1);
+  dead.write(kRegOutEnable, 3);
+  dead.write(kRegInEnable, 1);
+  dead.write(reg_holdoff(0), 3);
+  dead.words(0, framed(make_packet(rng, 0, 0, 0x10, 4)));
+  dead.words(0, framed(make_packet(rng, 0, 1, 0x10, 4)));
+  held = dead.model.candidates(0)[0];
+  dead.model.begin_packet(0, held);
+  for (int w = 0; w < 3; ++w) dead.model.output_word(0);
+  for (int k = 0; k < 3; ++k) dead.model.holdoff_edge(0, true, false, false);
+  check(held->done[0], "a last word on the port is done for its output at the flush");
+  dead.idle(200);
+  check_eq<size_t>(dead.model.queue(0).size(), 0, "entries of a dead output leave with its last word still held");
+  check(dead.model.certainly_empty(0), "the input is empty behind a held last word");
+  dead.model.output_word(0);
+  dead.model.end_packet(0, held);
+  dead.model.flush_word_accepted(0);
+  check_eq<uint32_t>(dead.model.counter(reg_packets_out(0)), 1, "a held last word taken late counts as sent");
+  check_eq<uint32_t>(dead.model.counter(reg_flushed(0)), 1, "the packet behind it counts as flushed");
+  check(dead.model.errors().empty(), "no model error behind a held last word");
+
+  // a cut packet counts as flushed at the flush
+  Driver cut(default_build());
+  cut.write(kRegDefaultRoute, 0x1);
+  cut.write(kRegOutEnable, 3);
+  cut.write(kRegInEnable, 1);
+  cut.write(reg_holdoff(0), 3);
+  cut.words(0, framed(make_packet(rng, 0, 0, 0x10, 4)));
+  Packet* cut_packet = cut.model.candidates(0)[0];
+  cut.model.begin_packet(0, cut_packet);
+  cut.model.output_word(0);
+  for (int k = 0; k < 3; ++k) cut.model.holdoff_edge(0, true, false, false);
+  check_eq<uint32_t>(cut.model.counter(reg_flushed(0)), 1, "a packet cut by the flush counts at once");
+  cut.model.output_word(0);
+  cut.model.cut_packet(0, cut_packet);
+  check_eq<uint32_t>(cut.model.counter(reg_flushed(0)), 1, "and once");
+
   // passing over a packet that had to be sent is an error
   Driver e(default_build());
   open_all(e);
