@@ -12,7 +12,7 @@ RTR_TESTS := reset_values apb_first_cycle refusals counters_irq traffic malforme
 RTR_TESTS += tlast_drops flush_held_last
 # Two outputs: multicast at different rates and behind each other, and a
 # dead output beside a live one
-RTR_TESTS_TWO_OUTPUTS := multicast_rates multicast_upset holdoff_flush writeback_queue flush_beside
+RTR_TESTS_TWO_OUTPUTS := multicast_rates multicast_upset holdoff_flush writeback_queue flush_beside flush_dead_last
 
 RTR_MODEL_SOURCES := dv/rtr/model/rtr_model.cpp dv/rtr/model/rtr_packets.cpp dv/model/wrapper_model.cpp
 RTR_MODEL_HEADERS := $(wildcard dv/rtr/model/*.h) dv/model/wrapper_model.h

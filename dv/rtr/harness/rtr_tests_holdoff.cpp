@@ -1,6 +1,7 @@
 // Hold-off flushes, closed outputs and re-enabling
 #include <cstdio>
 
+#include "rtr_bits.h"
 #include "rtr_tests.h"
 
 namespace rtrdv {
@@ -309,6 +310,91 @@ RTR_TEST(ordering_cases, 2000000) {
   bench.set_sinks(nullptr);
   bench.finish();
   bench.require(whole_packets(bench, closing) > 50, "stimulus: few packets on the output that closes");
+}
+
+}  // namespace rtrdv
+
+namespace rtrdv {
+
+using namespace rtr;
+
+// Output 1 takes words 0 to 6 of an 8-word multicast packet and then stays
+// not ready for good, so it flushes with the last word on its port. Input 1
+// then offers 40 six-word packets back to back. The dead output must not
+// stall the input beyond a run of the same traffic in which output 1 stays
+// ready, and its held word must stay on the port until it is taken.
+RTR_TEST(flush_dead_last, 400000) {
+  if (kOutputs < 2) bench.fail("the test needs two outputs");
+  const int input = 1;
+  const uint32_t holdoff = 20;
+  const int packets = 40;
+  const int length = 6;
+  // the burst starts this long after the first packet's last input word,
+  // past the flush and its 37-cycle bound
+  const uint64_t burst_delay = 120;
+  const uint16_t apid = 0x2A;
+  uint64_t stalls[2] = {};
+
+  for (int run = 0; run < 2; ++run) {
+    const bool dead = run == 1;
+    start(bench);
+    bench.write(reg_holdoff(1), holdoff);
+    bench.set_sink(1, [&bench, dead](uint64_t) { return !dead || bench.model().counter(reg_words_out(1)) < 7; });
+
+    const std::vector<uint32_t> first = send_packet(bench, input, apid, 8);
+    bench.wait_until([&] { return bench.input_idle(input); }, 200, "input 1 to take the first packet");
+    const uint64_t burst_at = bench.last_word_edge(input) + burst_delay;
+
+    if (dead) {
+      bench.wait_until([&] { return bench.model().flushing(1); }, burst_delay, "the flush of output 1");
+      bench.require(bench.output_valid(1) && get_bits(bench.top().rout_tlast, 1, 1) == 1 &&
+                        get_bits(bench.top().rout_tdata, 32, 32) == first[7] && bench.model().words_taken(1) == 7,
+                    "stimulus: output 1 does not present word 7 of the first packet at the flush");
+      bench.require(bench.model().flush_edge(1) + 37 < burst_at, "stimulus: the burst starts inside the flush bound");
+    }
+    bench.require(bench.cycle() <= burst_at, "stimulus: the burst is late");
+    bench.run(burst_at - bench.cycle());
+
+    bench.clear_stats();
+    for (int n = 0; n < packets; ++n) send_packet(bench, input, apid, length);
+    bench.wait_until([&] { return bench.input_idle(input); }, 20000, "input 1 to take the burst");
+    stalls[run] = bench.stalls(input);
+    bench.wait_until([&] { return whole_packets(bench, 0) == static_cast<size_t>(packets + 1); }, 2000,
+                     "every packet of input 1 whole on output 0");
+
+    if (dead) {
+      bench.wait_until([&] { return (bench.peek(kRegStatus) >> input) & 1; }, 400, "STATUS.EMPTY1");
+      bench.read(kRegStatus);
+      bench.require(bench.output_valid(1) && get_bits(bench.top().rout_tdata, 32, 32) == first[7] &&
+                        get_bits(bench.top().rout_tlast, 1, 1) == 1,
+                    "output 1 no longer presents the held last word");
+      for (uint32_t addr : {reg_packets_out(1), reg_flushed(1), reg_flushes(1), reg_words_out(1)}) bench.read(addr);
+      bench.require(bench.model().counter(reg_flushed(1)) == static_cast<uint32_t>(packets) &&
+                        bench.model().counter(reg_packets_out(1)) == 0,
+                    "stimulus: the model did not release the burst at output 1");
+
+      // the receiver comes back and takes the held word
+      bench.set_sink(1, nullptr);
+      bench.wait_until([&] { return !bench.output_busy(1); }, 100, "output 1 to take its held word");
+      bench.require(bench.sent(1).size() == 1 && bench.sent(1).back().whole,
+                    "the held packet did not end whole on output 1");
+    } else {
+      bench.wait_until([&] { return whole_packets(bench, 1) == static_cast<size_t>(packets + 1); }, 2000,
+                       "every packet of input 1 whole on output 1 in the reference run");
+    }
+    bench.set_sinks(nullptr);
+    bench.finish();
+    if (dead) {
+      bench.require(bench.peek(reg_packets_out(1)) == 1, "PACKETS_OUT1 does not count the held packet once taken");
+      bench.require(bench.peek(reg_flushed(1)) == static_cast<uint32_t>(packets), "FLUSHED1 is not the burst");
+    }
+  }
+
+  bench.figure("input 1 stalled " + std::to_string(stalls[1]) + " cycles over the burst with output 1 dead, " +
+               std::to_string(stalls[0]) + " with output 1 ready");
+  if (stalls[1] > stalls[0])
+    bench.fail("input 1 stalled " + std::to_string(stalls[1]) + " cycles behind the dead output, " +
+               std::to_string(stalls[0]) + " with output 1 ready");
 }
 
 }  // namespace rtrdv
