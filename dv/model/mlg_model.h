@@ -21,10 +21,10 @@ constexpr int kDeadEntries = 16;
 constexpr int kDecisionDelay = 2;
 constexpr uint32_t kIdValue = 0x4D4C4741;
 
-// Extra cycles between the last accepted pixel plus the watchdog limit and
-// the watchdog abort. The specification leaves this offset open, so tests
-// keep their stalls well clear of the limit.
-constexpr uint64_t kWatchdogOffset = 2;
+// The watchdog fires in the cycle after the count reaches WATCHDOG, so the
+// abort is at edge L + WATCHDOG + 1 for a last pixel accepted at edge L. A
+// pixel accepted at that edge is handled after the abort.
+constexpr uint64_t kWatchdogOffset = 1;
 
 struct Build {
   int channels = 4;

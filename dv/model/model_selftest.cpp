@@ -434,6 +434,72 @@ void test_ingest() {
   check_no_errors(m, "ingest");
 }
 
+// The watchdog fires in the cycle after its count reaches WATCHDOG, and a
+// pixel of that cycle is handled after the abort
+void test_watchdog() {
+  auto pix = [](int x, int y) { return static_cast<uint16_t>((x * 5 + y * 11) & 0xFFF); };
+  // lines 0 to count - 1 of a 32x32 frame, the last pixel at edge - 1
+  auto lines = [&](Model& m, uint64_t& edge, int count) {
+    for (int y = 0; y < count; ++y)
+      for (int x = 0; x < 32; ++x) m.pixel(edge++, 0, pix(x, y), x == 0 && y == 0, x == 31, false);
+  };
+  // the rest of a frame whose SOF pixel was accepted
+  auto rest = [&](Model& m, uint64_t& edge) {
+    for (int y = 0; y < 32; ++y)
+      for (int x = y == 0 ? 1 : 0; x < 32; ++x) m.pixel(edge++, 0, pix(x, y), false, x == 31, x == 31 && y == 31);
+  };
+  for (uint32_t limit : {1u, 2u, 10u, 33u}) {
+    const std::string name = "WATCHDOG " + std::to_string(limit);
+    Model m(Build{1, 1024});
+    uint64_t edge = enable_channel(m, 0, 10);
+    m.apb_write(edge, 0x100, 0, false);
+    m.quiesce(edge + 1);
+    m.apb_write(edge + 2, 0x108, 2 | (2 << 16), false);
+    m.apb_write(edge + 3, 0x138, limit, false);
+    edge = enable_channel(m, 0, edge + 4);
+
+    // SOF in the firing cycle: a new frame without SOF_IN_FRAME
+    lines(m, edge, 20);
+    const uint64_t fire = edge - 1 + limit + 1;
+    m.pixel(fire, 0, pix(0, 0), true, false, false);
+    check(m.summaries(0).size() == 1 && m.summaries(0)[0].rec.watchdog && m.summaries(0)[0].end_edge == fire,
+          name + ": abort in the cycle after the count reaches the limit");
+    edge = fire + 1;
+    rest(m, edge);
+    m.quiesce(edge + 100);
+    check(m.apb_expect(0x184).value == 0, name + ": no SOF_IN_FRAME for a SOF in the firing cycle");
+    check(m.apb_expect(0x18C).value == (1u << 16), name + ": one watchdog fire");
+    check(m.records(0) == 2 && !m.summaries(0)[1].rec.aborted && m.summaries(0)[1].rec.tiles == 4,
+          name + ": the frame of the firing cycle completes");
+    edge += 100;
+
+    // EOL in the firing cycle: discarded, no SHORT_LINE
+    lines(m, edge, 20);
+    for (int x = 0; x < 10; ++x) m.pixel(edge++, 0, pix(x, 20), false, false, false);
+    const uint64_t eol = edge - 1 + limit + 1;
+    m.pixel(eol, 0, 0, false, true, false);
+    m.quiesce(eol + 100);
+    check(m.apb_expect(0x180).value == 0, name + ": no SHORT_LINE for an EOL pixel in the firing cycle");
+    check(m.apb_expect(0x18C).value == (2u << 16), name + ": a second watchdog fire");
+    check(m.summaries(0).size() == 3 && m.summaries(0)[2].rec.watchdog && m.summaries(0)[2].end_edge == eol,
+          name + ": the second abort is in its firing cycle");
+    edge = eol + 100;
+
+    // SOF one cycle before the firing cycle: still inside the frame
+    if (limit > 1) {
+      lines(m, edge, 20);
+      const uint64_t before = edge - 1 + limit;
+      m.pixel(before, 0, pix(0, 0), true, false, false);
+      edge = before + 1;
+      rest(m, edge);
+      m.quiesce(edge + 100);
+      check(m.apb_expect(0x184).value == (1u << 16), name + ": SOF_IN_FRAME one cycle before the firing cycle");
+      check(m.apb_expect(0x18C).value == (2u << 16), name + ": no fire before the firing cycle");
+    }
+    check_no_errors(m, name);
+  }
+}
+
 void test_learning() {
   Model m(Build{1, 1024});
   uint64_t edge = enable_channel(m, 0, 10, 2);  // learn
@@ -902,6 +968,7 @@ int main(int argc, char** argv) {
   test_memory();
   test_hsiao();
   test_ingest();
+  test_watchdog();
   test_learning();
   test_aging();
   test_aging_abort();
