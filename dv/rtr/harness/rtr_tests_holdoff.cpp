@@ -338,6 +338,7 @@ RTR_TEST(flush_dead_last, 400000) {
   for (int run = 0; run < 2; ++run) {
     const bool dead = run == 1;
     start(bench);
+    const size_t sent0 = bench.sent(0).size(), sent1 = bench.sent(1).size();
     bench.write(reg_holdoff(1), holdoff);
     bench.set_sink(1, [&bench, dead](uint64_t) { return !dead || bench.model().counter(reg_words_out(1)) < 7; });
 
@@ -359,7 +360,9 @@ RTR_TEST(flush_dead_last, 400000) {
     for (int n = 0; n < packets; ++n) send_packet(bench, input, apid, length);
     bench.wait_until([&] { return bench.input_idle(input); }, 20000, "input 1 to take the burst");
     stalls[run] = bench.stalls(input);
-    bench.wait_until([&] { return whole_packets(bench, 0) == static_cast<size_t>(packets + 1); }, 2000,
+    bench.figure("input 1 stalled " + std::to_string(stalls[run]) + " cycles over the burst with output 1 " +
+                 (dead ? "dead" : "ready"));
+    bench.wait_until([&] { return whole_packets(bench, 0, sent0) == static_cast<size_t>(packets + 1); }, 2000,
                      "every packet of input 1 whole on output 0");
 
     if (dead) {
@@ -376,10 +379,10 @@ RTR_TEST(flush_dead_last, 400000) {
       // the receiver comes back and takes the held word
       bench.set_sink(1, nullptr);
       bench.wait_until([&] { return !bench.output_busy(1); }, 100, "output 1 to take its held word");
-      bench.require(bench.sent(1).size() == 1 && bench.sent(1).back().whole,
+      bench.require(bench.sent(1).size() == sent1 + 1 && bench.sent(1).back().whole,
                     "the held packet did not end whole on output 1");
     } else {
-      bench.wait_until([&] { return whole_packets(bench, 1) == static_cast<size_t>(packets + 1); }, 2000,
+      bench.wait_until([&] { return whole_packets(bench, 1, sent1) == static_cast<size_t>(packets + 1); }, 2000,
                        "every packet of input 1 whole on output 1 in the reference run");
     }
     bench.set_sinks(nullptr);
@@ -390,8 +393,6 @@ RTR_TEST(flush_dead_last, 400000) {
     }
   }
 
-  bench.figure("input 1 stalled " + std::to_string(stalls[1]) + " cycles over the burst with output 1 dead, " +
-               std::to_string(stalls[0]) + " with output 1 ready");
   if (stalls[1] > stalls[0])
     bench.fail("input 1 stalled " + std::to_string(stalls[1]) + " cycles behind the dead output, " +
                std::to_string(stalls[0]) + " with output 1 ready");
