@@ -58,7 +58,8 @@ mlg_PARAMS_small := -GNUM_CHANNELS=1 -GBANK_DEPTH=1024
 mlg_DEFS_small := -DHARNESS_CHANNELS=1 -DHARNESS_BANK_DEPTH=1024
 
 HARNESS_TESTS := reset_values apb_first_cycle registers learn_watch four_channels bands_k frame_sizes malformed \
-  dead_pixels watchdog backpressure token_bucket token_exact trigger axi_window axi_stress axi_insert_race \
+  dead_pixels watchdog watchdog_fire_pixel watchdog_short_limit backpressure token_bucket token_exact trigger \
+  axi_window axi_stress axi_insert_race upload_learned upload_after_insert \
   reset_midtraffic reset_mid_packet init_random init_garbage ecc_flips scrub_repair upsets tmr_upset disable_reenable aging \
   throughput random_mix scrub_pass_time wrapper_registers wrapper_extest wrapper_clamp wrapper_intest \
   wrapper_safe wrapper_safe_apb wrapper_resets wrapper_reset_pulse wrapper_random_start
