@@ -46,6 +46,9 @@ Each point names the test that must reach it.
    * - Ingest
      - Dead pixel in column 0, whole dead column, adjacent dead pixels, saturated dead pixel
      - ``tb_ingest``
+   * - Ingest
+     - A SOF pixel in the watchdog's firing cycle starting a new frame with no SOF_IN_FRAME, an EOL pixel there discarded with no SHORT_LINE, and WATCHDOG of 1 and 2 with the next frame 2 and 50 cycles after the cut frame's last pixel, each cut frame aborted and counted once and the next frame sent whole
+     - ``watchdog_fire_pixel``, ``watchdog_short_limit``
    * - Encoder
      - Full rate with random bubbles, widths of 1 to 64 tiles, heights 16 to 1,024, aborts and disables in mid row, pacing, the overrun at the tolerated stall and one cycle past it, random conv1 kernels and thresholds and uploaded conv2 rows, against the model's tile features
      - ``tb_encoder``
@@ -115,6 +118,9 @@ Each point names the test that must reach it.
    * - AXI
      - Every SLVERR case, bursts of 1 to 16 beats with random stalls, access held off before the initial clear
      - ``tb_host``, ``axi_window``, ``axi_stress``
+   * - AXI
+     - An upload of zeros over the active half after a tile was learned, the tile then scoring 8 and inserted again, and under traffic a host write of a tile's band 0 word from 0 to 400 cycles after the tile's last pixel, with either order of write and insert accepted from the word read back and the tile scored again
+     - ``upload_learned``, ``upload_after_insert``
    * - Reset
      - Core reset in mid-traffic, an access on every port in the first cycle after reset, random initial state and random SRAM content
      - ``reset_midtraffic``, ``apb_first_cycle``, ``init_random``, ``init_garbage``
@@ -164,8 +170,8 @@ Each point names the test that must reach it.
      - Back-to-back packets of odd and even lengths, deficit round robin turns that keep and drop their deficit, a head pending behind another output's entries
      - ``tb_rtr_output``, ``back_to_back``, ``fairness``
    * - Router flush
-     - Stalls of HOLDOFF - 1 and HOLDOFF edges, a flush with the port's word inside a packet and with a packet's last word held and one to four packets behind it, an output closed at every offset around a last word
-     - ``holdoff_exact``, ``flush_held_last``, ``disable_offsets``, ``flush_release``
+     - Stalls of HOLDOFF - 1 and HOLDOFF edges, a flush with the port's word inside a packet and with a packet's last word held and one to four packets behind it, an output that dies with a last word on its port, an output closed at every offset around a last word
+     - ``holdoff_exact``, ``flush_held_last``, ``flush_dead_last``, ``disable_offsets``, ``flush_release``
    * - Router upsets
      - A single error found by the walk and by each output, both write-back slots taken, a double error poisoning its packet once, one copy of every TMR register
      - ``ring_upsets``, ``multicast_upset``, ``writeback_queue``, ``poison_holdoff``, ``tmr_upsets``
@@ -345,7 +351,7 @@ The router has its own transaction-level model in ``dv/rtr/model/``, written fro
 
 Timing enters the model only where the specification gives a rule in cycles: routes are taken from the table as it stands after the edge of word 0, enable edges, the hold-off count and reset. Around a close or an opening of an output the model allows a packet to be sent or released, and it then checks that every packet is sent or counted in FLUSHED exactly once. Upsets are put into the ring SRAM models and the TMR copies through VPI. A ring word is found by its content (data and check bits), so the tests do not depend on how the rings are allocated.
 
-Each test runs on the default build as ``NAME_rtr`` and on the small build as ``NAME_rtr_small``, except the five that need two outputs (``multicast_rates``, ``multicast_upset``, ``writeback_queue``, ``holdoff_flush`` and ``flush_beside``). ``make rtr-model-selftest`` runs the model's self-test, which is also the top-level test ``rtr_model_selftest``.
+Each test runs on the default build as ``NAME_rtr`` and on the small build as ``NAME_rtr_small``, except the six that need two outputs (``multicast_rates``, ``multicast_upset``, ``writeback_queue``, ``holdoff_flush``, ``flush_beside`` and ``flush_dead_last``). ``make rtr-model-selftest`` runs the model's self-test, which is also the top-level test ``rtr_model_selftest``.
 
 .. list-table::
    :header-rows: 1
@@ -374,6 +380,8 @@ Each test runs on the default build as ``NAME_rtr`` and on the small build as ``
      - Resets under traffic and at five word positions of an output packet with the next packet whole, W_SAFE under traffic held past the hold-off limit with no flush, every wrapper instruction through the serial port, and ``wrstn`` and ``rst_n`` each alone under traffic, in WS_BYPASS and in W_SAFE
    * - ``tlast_drops``, ``flush_held_last``
      - One-word packets with an idle APID or a bad version and two-word packets with a bad length, each dropped at a word with ``tlast`` and followed by a stray word that must count as NO_START, and a flush that finds a packet's last word held at the port with one to four packets read or chosen behind it
+   * - ``flush_dead_last``
+     - Output 1 takes words 0 to 6 of an 8-word multicast packet and then stays not ready, so it flushes at a HOLDOFF1 of 20 with the last word on its port, and input 1 sends 40 six-word packets. Input 1 may stall no more than in the same run with output 1 ready, every packet leaves output 0 whole, STATUS.EMPTY1 sets, the held word stays on the port, and once taken it counts in PACKETS_OUT1
    * - ``throughput``, ``fairness``, ``flood_share``, ``flush_beside``
      - The measured targets below, which each test prints with its target
 
