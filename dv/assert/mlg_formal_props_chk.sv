@@ -602,7 +602,9 @@ module mlg_service_chk #(
       wire [31:0] bound = ((refused || refused_now) ? 4 * gap : 2 * gap) + 1 +
           (write_only ? WRITE_LATE : 0);
       a_service :
-      assert property (req && !gnt && gap >= 2 && spaced(table_now) && !spoiled && !channel_touches(
+      assert property (req && !gnt && gap >= 2 && spaced(
+          table_now
+      ) && !spoiled && !channel_touches(
           word
       ) && table_age > waited + 2 * NUM_SLOTS |-> waited + 1 < bound);
     end
