@@ -99,8 +99,10 @@ endmodule
 // A lookup of a word and positions that this channel inserted reads every
 // position as set, or finds the word uncorrectable, while the insert lives:
 // an insert in the active half lives until the next swap, one in the shadow
-// half until the swap after that. Host writes to a live word, which the
-// ordering rules leave unordered, would break this check.
+// half until the swap after that. A host write to the word ends the life of
+// the inserts granted before it, and an insert granted after it lives again.
+// The bank's grant order is the order the memory keeps, so a lookup granted
+// before the host write still expects the bits.
 module mlg_presence_chk #(
     parameter int BANK_ADDR_W = 12
 ) (
@@ -119,7 +121,10 @@ module mlg_presence_chk #(
     input logic [              7:0] mem_rsp_uncorrectable,
     input logic [              7:0] lrn_rsp_lookup_valid,
     input logic [              7:0] lrn_look_wait_r,
-    input logic                     lrn_active_half
+    input logic                     lrn_active_half,
+    input logic [              7:0] hst_req_ready,
+    input logic [              7:0] hst_req_write,
+    input logic [8*BANK_ADDR_W-1:0] hst_req_row
 );
 
   localparam int NUM_BANKS = 8;
@@ -154,10 +159,14 @@ module mlg_presence_chk #(
     logic [63:0] bits;
     logic grant;
     logic in_active;
+    logic host_write;
+    logic [BANK_ADDR_W-1:0] host_row;
     assign row = lrn_req_row[b*BANK_ADDR_W+:BANK_ADDR_W];
     assign bits = position_bits(lrn_req_pos[b*24+:24], lrn_req_kcode[b*2+:2]);
     assign grant = lrn_req_valid[b] && lrn_req_ready[b];
     assign in_active = int'(row) >= active_row && int'(row) < active_row + half_rows;
+    assign host_write = hst_req_ready[b] && hst_req_write[b];
+    assign host_row = hst_req_row[b*BANK_ADDR_W+:BANK_ADDR_W];
 
     // Last insert into each half, with the swaps it still survives
     logic [BANK_ADDR_W-1:0] rec_row[NUM_RECORDS];
@@ -183,7 +192,8 @@ module mlg_presence_chk #(
         expect_q <= 1'b0;
       end else begin
         for (int r = 0; r < NUM_RECORDS; r++) begin
-          if (swap && rec_lives[r] != 0) rec_lives[r] <= rec_lives[r] - 2'd1;
+          if (host_write && rec_row[r] == host_row) rec_lives[r] <= 2'd0;
+          else if (swap && rec_lives[r] != 0) rec_lives[r] <= rec_lives[r] - 2'd1;
         end
         if (grant && lrn_req_rmw[b]) begin
           rec_row[in_active?0 : 1]   <= row;
@@ -202,6 +212,47 @@ module mlg_presence_chk #(
     a_live_insert_present :
     assert property (expect_q && lrn_rsp_lookup_valid[b] && lrn_look_wait_r[b] && cfg_enable |->
         mem_rsp_uncorrectable[b] || (mem_rsp_data[b*64+:64] & expect_bits_q) == expect_bits_q);
+  end
+
+endmodule
+
+// Presence checks of every channel. They sit in the core because the host's
+// writes, which end the life of an insert, are only visible there.
+module mlg_core_presence_chk #(
+    parameter int NUM_CHANNELS = 4,
+    parameter int BANK_ADDR_W  = 12
+) (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic [              7:0] hst_req_ready,
+    input logic [              7:0] hst_req_write,
+    input logic [8*BANK_ADDR_W-1:0] hst_req_row
+);
+
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_channel
+    mlg_presence_chk #(
+        .BANK_ADDR_W(BANK_ADDR_W)
+    ) u_presence_chk (
+        .clk                  (clk),
+        .rst_n                (rst_n),
+        .cfg_enable           (gen_channel[c].u_learn.cfg_enable),
+        .cfg_part_base        (gen_channel[c].u_learn.cfg_part_base),
+        .cfg_part_size        (gen_channel[c].u_learn.cfg_part_size),
+        .lrn_req_valid        (gen_channel[c].u_learn.lrn_req_valid),
+        .lrn_req_ready        (gen_channel[c].u_learn.lrn_req_ready),
+        .lrn_req_rmw          (gen_channel[c].u_learn.lrn_req_rmw),
+        .lrn_req_row          (gen_channel[c].u_learn.lrn_req_row),
+        .lrn_req_pos          (gen_channel[c].u_learn.lrn_req_pos),
+        .lrn_req_kcode        (gen_channel[c].u_learn.lrn_req_kcode),
+        .mem_rsp_data         (gen_channel[c].u_learn.mem_rsp_data),
+        .mem_rsp_uncorrectable(gen_channel[c].u_learn.mem_rsp_uncorrectable),
+        .lrn_rsp_lookup_valid (gen_channel[c].u_learn.lrn_rsp_lookup_valid),
+        .lrn_look_wait_r      (gen_channel[c].u_learn.lrn_look_wait_r),
+        .lrn_active_half      (gen_channel[c].u_learn.lrn_active_half),
+        .hst_req_ready        (hst_req_ready),
+        .hst_req_write        (hst_req_write),
+        .hst_req_row          (hst_req_row)
+    );
   end
 
 endmodule
@@ -629,25 +680,15 @@ bind mlg_clear_engine mlg_clear_range_chk #(
     .scb_busy     (scb_busy)
 );
 
-bind mlg_learn mlg_presence_chk #(
-    .BANK_ADDR_W(BANK_ADDR_W)
+bind mlg_core mlg_core_presence_chk #(
+    .NUM_CHANNELS(NUM_CHANNELS),
+    .BANK_ADDR_W (BANK_ADDR_W)
 ) u_presence_chk (
-    .clk                  (clk),
-    .rst_n                (rst_n),
-    .cfg_enable           (cfg_enable),
-    .cfg_part_base        (cfg_part_base),
-    .cfg_part_size        (cfg_part_size),
-    .lrn_req_valid        (lrn_req_valid),
-    .lrn_req_ready        (lrn_req_ready),
-    .lrn_req_rmw          (lrn_req_rmw),
-    .lrn_req_row          (lrn_req_row),
-    .lrn_req_pos          (lrn_req_pos),
-    .lrn_req_kcode        (lrn_req_kcode),
-    .mem_rsp_data         (mem_rsp_data),
-    .mem_rsp_uncorrectable(mem_rsp_uncorrectable),
-    .lrn_rsp_lookup_valid (lrn_rsp_lookup_valid),
-    .lrn_look_wait_r      (lrn_look_wait_r),
-    .lrn_active_half      (lrn_active_half)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .hst_req_ready(hst_req_ready),
+    .hst_req_write(hst_req_write),
+    .hst_req_row  (hst_req_row)
 );
 
 bind mlg_memory mlg_memory_order_chk #(

@@ -1273,3 +1273,28 @@ module tb #(
   end
 
 endmodule
+
+// The presence checker of the core, here with no host at the memory
+bind mlg_learn mlg_presence_chk #(
+    .BANK_ADDR_W(BANK_ADDR_W)
+) u_presence_chk (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .cfg_enable           (cfg_enable),
+    .cfg_part_base        (cfg_part_base),
+    .cfg_part_size        (cfg_part_size),
+    .lrn_req_valid        (lrn_req_valid),
+    .lrn_req_ready        (lrn_req_ready),
+    .lrn_req_rmw          (lrn_req_rmw),
+    .lrn_req_row          (lrn_req_row),
+    .lrn_req_pos          (lrn_req_pos),
+    .lrn_req_kcode        (lrn_req_kcode),
+    .mem_rsp_data         (mem_rsp_data),
+    .mem_rsp_uncorrectable(mem_rsp_uncorrectable),
+    .lrn_rsp_lookup_valid (lrn_rsp_lookup_valid),
+    .lrn_look_wait_r      (lrn_look_wait_r),
+    .lrn_active_half      (lrn_active_half),
+    .hst_req_ready        (8'd0),
+    .hst_req_write        (8'd0),
+    .hst_req_row          ('0)
+);
