@@ -10,8 +10,8 @@
 // A later tile with the same index and positions in that band, looked up
 // while the insert lives, must read one of these words and find the band
 // present, unless the word is uncorrectable or a host write has replaced it
-// since (the host and the channel are not ordered). Host writes to any word
-// of the bank are free. A second channel reads, inserts and clears at the
+// since the last insert of those positions. Host writes to any word of the
+// bank, the watched ones included, are free. A second channel reads, inserts and clears at the
 // same bank in any cycle the bank leaves free, at rows outside this
 // channel's partition while it is enabled, which is what the containment
 // proofs and the overlap check give. Its clears land in the same words as
@@ -560,15 +560,34 @@ module mlg_learn_presence_fv #(
     end
   end
 
+  // Watched words the host replaced since the choice, and those an insert
+  // with the same positions set again afterwards
+  logic [1:0] replaced_q;
+  logic [1:0] refilled_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      replaced_q <= 2'b00;
+      refilled_q <= 2'b00;
+    end else if (arm) begin
+      replaced_q <= 2'b00;
+      refilled_q <= 2'b00;
+    end else begin
+      replaced_q <= replaced_q | host_hit;
+      refilled_q <= refilled_q | (replaced_q & fill);
+    end
+  end
+
   // Reachability: a lookup of the shadow copy after a swap in another band
   // than 0, one of an uncorrectable word, one of a word the host replaced,
-  // one after the second channel inserted and cleared and the host wrote,
-  // and a band found present after a swap
+  // one of a word the host replaced and a later insert set again, one after
+  // the second channel inserted and cleared and the host wrote, and a band
+  // found present after a swap
   always_comb begin
     if (rst_n && check) begin
       cover (swaps_now == 3'd1 && !unc_now[1] && fv_band != 3'd0);
       cover (swaps_now == 3'd0 && unc_now[0]);
       cover (host_now[live_index]);
+      cover (refilled_q[live_index] && set_now[live_index] && !host_now[live_index]);
       cover (other_insert_q && other_clear_q && host_write_q && set_now[live_index]);
     end
     if (rst_n && cfg_enable && known_q && u_learn.lrn_state_r == ST_LOOKUP && u_learn.lrn_look_wait_r == '0) begin
