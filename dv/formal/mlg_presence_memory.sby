@@ -3,10 +3,11 @@
 # mlg_memory with its arbiters and banks at the small bank depth, with a
 # second channel, the scrubber and the host as free requesters of bank 0 and
 # a slot table that may change every cycle: unbounded (k-induction, k = 8),
-# and a cover run of 32 cycles that reaches the check in the shadow word
-# after a swap. Assumed: one reset, the watched word starts cleared, no
-# scrubber clear while the channel is enabled, the second channel outside
-# the partition, no upsets. The SRAM arrays of banks 1 to 7, which only clear
+# and a cover run of 40 cycles that reaches the check in the shadow word
+# after a swap and a host write of the watched word while the insert lives.
+# Assumed: one reset, the watched word starts cleared, no scrubber clear
+# while the channel is enabled, the second channel outside the partition, no
+# upsets. The SRAM arrays of banks 1 to 7, which only clear
 # writes reach, are removed, and their read data is left free.
 [tasks]
 prove
@@ -16,7 +17,7 @@ cover
 prove: mode prove
 prove: depth 8
 cover: mode cover
-cover: depth 32
+cover: depth 40
 vcd_sim on
 
 [engines]

@@ -8,11 +8,13 @@
 // it. We pick one insert RMW of channel 0 into the watched word, which is
 // the tile's active or shadow word, and a later lookup of the same index and
 // positions that reads that word while the insert lives must find the band
-// present, unless a host write has replaced the word since. Channel 1 stays outside channel 0's partition
-// while channel 0 is enabled, as the containment proofs and the overlap check
-// give. The watched word starts as the initial clear leaves it (zero), there
-// is one reset at the start, no scrubber clear while channel 0 is enabled
-// (the initial clear ends before a channel can be enabled), and no upsets.
+// present, unless a host write has replaced the word since the last insert
+// of those positions. The host may write the watched word. Channel 1 stays
+// outside channel 0's partition while channel 0 is enabled, as the
+// containment proofs and the overlap check give. The watched word starts as
+// the initial clear leaves it (zero), there is one reset at the start, no
+// scrubber clear while channel 0 is enabled (the initial clear ends before a
+// channel can be enabled), and no upsets.
 module mlg_presence_memory_fv #(
     parameter int NUM_CHANNELS = 2,
     parameter int BANK_DEPTH   = 1024
@@ -867,9 +869,10 @@ module mlg_presence_memory_fv #(
 
   // Reachability: the band found present through the real memory in the
   // shadow word after a swap, with inserts and clears of channel 1 since the
-  // insert. Host grants need the slot table, which takes effect from the
-  // second wheel on, past the depth of the cover run.
+  // insert, and a host write of the watched word while the insert lives. The
+  // host has no slot before the second wheel, so its write comes late.
   always_comb begin
+    if (rst_n && armed && live && write_mine && write_host) cover (1'b1);
     if (rst_n && cfg_enable && known_q && u_learn.lrn_state_r == ST_LOOKUP &&
         u_learn.lrn_look_wait_r == '0) begin
       cover (u_learn.lrn_present_s2[0] && fv_which && arm_swaps == 2'd1 && other_insert_q &&
