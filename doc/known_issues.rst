@@ -31,7 +31,7 @@ Checks not run or not complete
    * - Service bounds
      - Proved at bank 0 with the small bank depth and four channels, for any slot table whose owners' slots are at least three apart, which every legal table meets. The table is held constant in the proofs, so a wait across a change of the table (review case W1) is not proved. The scrubber's 4G + 1 bound after a refusal is proved but not reached by the cover run, and the host proof assumes that the scrubber reads the host's word at most once from six cycles before the wait.
    * - Presence with the real memory
-     - Proved in one job for one channel in one band of the small build (``mlg_presence_memory``), with a second channel, the scrubber and the host as free requesters of bank 0, a slot table that may change every cycle, no upsets, one reset, the watched word starting cleared and the SRAM arrays of banks 1 to 7 removed. Every band, upsets and uncorrectable words are proved only in two parts (``mlg_memory_order`` and ``mlg_learn_presence``). The second channel is free requests outside the partition, not a second learning control. The cover run reaches no host grant.
+     - Proved in one job for one channel in one band of the small build (``mlg_presence_memory``), with a second channel, the scrubber and the host as free requesters of bank 0, a slot table that may change every cycle, no upsets, one reset, the watched word starting cleared and the SRAM arrays of banks 1 to 7 removed. Every band, upsets and uncorrectable words are proved only in two parts (``mlg_memory_order`` and ``mlg_learn_presence``). The second channel is free requests outside the partition, not a second learning control. The host may write the watched word, and the cover run reaches such a write while the chosen insert lives, but not a lookup after it, because the host has no slot before the second wheel after reset, and reaching that lookup as well made the cover run about half as long again. ``mlg_learn_presence`` reaches both a lookup of a word that the host replaced and one of a word that a later insert set again.
    * - Containment with the wrapper in place
      - Proved on ``mlg_top`` for two channels at the small bank depth (``mlg_top_contain``), with the units that the property does not depend on cut free and APB at the core assumed to keep to its protocol. The default build is not proved.
    * - Fault-free TMR in the proofs

@@ -305,6 +305,8 @@ Formal properties
 
 No false absence with the real memory is proved in one job for one band (``mlg_presence_memory``), and for every band in two parts: the memory keeps grant order with every requester in play, and learning control never loses a live signature against a memory that keeps it. Every legal slot table meets the spacing that the service jobs assume, because the legal rules are stricter. The simulation forms of the properties are in ``dv/assert/`` and run in the memory, learning control and scrubber unit tests and in every top-level test. The compressor's proofs have theirs in the packer and packet unit checkers, which run in ``tb_cmp_coder`` and ``tb_cmp_packet``. There the packer's words are compared with every bit of the tile's code, and the packet unit's code words with every word of its good tiles, so a changed word must end in a poisoned packet.
 
+A host write to a word replaces the bits it held, so they are no longer live (Malegaon-AD interface specification, Aging). Both presence proofs and the presence checker place the host write in the bank's grant order, which ``mlg_memory_order`` proves is the order the memory keeps. Bits of an insert RMW granted before the host write need not be found afterwards, those of one granted after it must be, and a lookup granted before it must still find the bits. The host may write the watched word in both proofs. The checker is bound in the core, where the memory's host port is visible, and ``tb_learn``, whose memory has no host, binds it to learning control alone. It keeps the last insert into each half of every bank and ends that record when a host write to its word is granted.
+
 The router's jobs have their simulation forms in ``mlg_rtr_props_chk.sv`` (ring ownership and write-backs, the order of packets and words at every output, the release and sweep bounds and the service bound), in ``mlg_rtr_queue_chk.sv`` (places) and in ``mlg_rtr_output_chk.sv`` (the hold of the presented word). They run in every router harness test on both builds, and the queue, ring and output checkers also in ``tb_rtr_input``, ``tb_rtr_input_small`` and ``tb_rtr_output``. The order checker keeps what each ingest wrote to its ring, so a word that leaves changed must end in a poisoned packet, and an entry may leave unsent by one of its outputs only after that output was closed.
 
 Lossless tile compressor
