@@ -12,11 +12,9 @@ Layout and sign-off
    * - Item
      - Status
    * - Layout
-     - ``mlg_top`` is laid out whole in both builds, ``mlg_cmp_top`` whole in its own and ``mlg_rtr_top`` whole in both of its builds. The detector's small build, the compressor and both router builds meet the layout criteria of ``make pnr``. Not run: DRC with the IHP KLayout deck, LVS, and a check that every SRAM supply pin reaches the power grid. The equivalence proof of the routed netlist treats registers as free and does not check the crossings between ``wrck`` and ``clk``, so it says nothing about the TMR copies or the synchronizers.
-   * - Default build misses 96 MHz
-     - The second layout attempt at the default build misses the slow corner by 0.193 ns at 8 endpoints (``make pnr PNR_BUILD=default``: 428,848 cells, 52 SRAM macros, every net routed, 0 router DRC violations, fast-corner setup +4.269 ns, hold +0.031 ns slow and +0.004 ns fast). The worst path runs from ``apb_paddr[0]`` to ``u_host.u_regs.hst_prdata_r[5]`` and carries about 2.4 ns of delay cells that hold repair inserted, because the input minimum delay of 0.05 of the period is smaller than the clock insertion delay at the capturing flip-flops. The first attempt, on the earlier RTL, missed by 0.113 ns at two endpoints into ``cv1_row_sum_s2`` of conv1, which the RTL now fixes. No third attempt was made, and neither a larger input minimum delay nor a change of the address path was tried. The equivalence proof of the routed default netlist did not run, because the timing check stops first.
+     - ``mlg_top`` is laid out whole in both builds, ``mlg_cmp_top`` whole in its own and ``mlg_rtr_top`` whole in both of its builds. All five builds meet the layout criteria of ``make pnr`` at 1000/96 ns, and their routed netlists are proved equal to the RTL. Not run: DRC with the IHP KLayout deck, LVS, and a check that every SRAM supply pin reaches the power grid. The equivalence proof of the routed netlist treats registers as free and does not check the crossings between ``wrck`` and ``clk``, so it says nothing about the TMR copies or the synchronizers.
    * - Timing margin
-     - Synthesis of the default build leaves +0.012 ns on its layout estimate, on a token bucket path of 51 levels, and the netlist before repair is 4.031 ns short. The small build leaves +0.011 ns. A trial with 0.3 ns of extra clock uncertainty met with +0.044 ns, so in that trial every path of the default build had at least 0.344 ns at the real clock on the synthesis estimate. Fast-corner hold slack ends at +0.004 ns in the default build's layout, below the 0.2 ns margin that hold repair aims at. The detector's figures in this row and the one above were measured with the core clock constrained at 10.42 ns, 3.3 ps longer than 96 MHz, and have not been retaken at 1000/96 ns. The compressor, measured at 1000/96 ns, leaves +0.097 ns on its synthesis estimate, on a path of 27 levels into the former (-0.219 ns before repair). Synthesis trades slack for area there and does not reach +0.3 ns. A trial with 0.3 ns of extra clock uncertainty met with +0.104 ns, again on a path into the former, so in that trial every path of the compressor had at least 0.404 ns at the real clock on the synthesis estimate. Its layout leaves +2.758 ns of setup slack at the slow corner, and its fast-corner hold slack of +0.149 ns is below the 0.2 ns margin that hold repair aims at.
+     - Synthesis of the detector's default build leaves +0.021 ns on its layout estimate, on a token bucket path of 52 levels, and the netlist before repair is 3.500 ns short. The small build leaves +0.047 ns. An earlier trial at 10.42 ns with 0.3 ns of extra clock uncertainty met with +0.044 ns, so every path of the default build then had at least 0.344 ns on the synthesis estimate. That trial was not repeated at 1000/96 ns. The default build's layout leaves +0.402 ns of setup slack at the slow corner, and its fast-corner hold slack of +0.052 ns is below the 0.2 ns margin that hold repair aims at, as is the small build's +0.104 ns. The compressor, measured at 1000/96 ns, leaves +0.097 ns on its synthesis estimate, on a path of 27 levels into the former (-0.219 ns before repair). Synthesis trades slack for area there and does not reach +0.3 ns. A trial with 0.3 ns of extra clock uncertainty met with +0.104 ns, again on a path into the former, so in that trial every path of the compressor had at least 0.404 ns at the real clock on the synthesis estimate. Its layout leaves +2.758 ns of setup slack at the slow corner, and its fast-corner hold slack of +0.149 ns is below the 0.2 ns margin that hold repair aims at.
    * - Router sign-off
      - Both router builds are laid out whole and meet the layout criteria of ``make pnr``, with the routed netlists proved equal to the RTL. Synthesis leaves +0.433 ns on the layout estimate in the default build, on a path from the reset synchronizer into a scheduler's choice register, and +1.504 ns in the small build. Fast-corner hold slack ends at +0.051 ns in the default build's layout and +0.072 ns in the small build's, below the 0.2 ns margin that hold repair aims at. As for the other blocks, DRC with the IHP KLayout deck and LVS are not run.
 
