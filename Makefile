@@ -428,7 +428,7 @@ CHECK_CLEAR_test-top := rm -rf $(TEST_DIR)/top
 # free slots.
 CHECK_LONGEST := mlg_rtr_queue_bound mlg_rtr_ring_order mlg_rtr_service mlg_enc_maps_order \
 	mlg_memory_service_channels mlg_top_contain mlg_presence_memory mlg_memory_service_host mutants \
-	scrub_pass_time_default sequence_wrap_small aging_full_rate_default throughput_default upsets_default \
+	upset_rate_default scrub_pass_time_default sequence_wrap_small aging_full_rate_default throughput_default upsets_default \
 	scrub_repair_default isolation_rate_default rmw_upset_default isolation_default fairness_rtr \
 	frame_sizes_default bands_k_default tb_encoder random_mix_default wrapper_safe_default malformed_default \
 	reset_mid_packet_default upset_rate_rtr throughput_rtr fairness_rtr_small

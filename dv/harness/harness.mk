@@ -70,9 +70,9 @@ HARNESS_TESTS_REGISTERS := slot_table apb_reset_hold clear_refused slot_table_ch
 # Encoder weights, weight commands and weight memory upsets
 HARNESS_TESTS_ENCODER := encoder_weights encoder_offset weight_commands weight_upsets
 mlg_TESTS_default := $(HARNESS_TESTS) isolation $(HARNESS_TESTS_LIMITS) $(HARNESS_TESTS_AGING) $(HARNESS_TESTS_REGISTERS) $(HARNESS_TESTS_ENCODER) isolation_rate isolation_differential \
-  handover aging_full_rate frames_in_flight
+  handover aging_full_rate frames_in_flight upset_rate
 mlg_TESTS_small := $(HARNESS_TESTS) $(HARNESS_TESTS_LIMITS) $(HARNESS_TESTS_AGING) $(HARNESS_TESTS_REGISTERS) $(HARNESS_TESTS_ENCODER) sequence_wrap
-mlg_FIRST := scrub_pass_time_default sequence_wrap_small
+mlg_FIRST := upset_rate_default scrub_pass_time_default sequence_wrap_small
 
 MODEL_SOURCES := dv/model/tile_features.cpp dv/model/filter_memory.cpp dv/model/model.cpp dv/model/telemetry.cpp \
   dv/model/wrapper_model.cpp
