@@ -51,7 +51,7 @@ Checks not run or not complete
    * - Coverage figures
      - Verilator counts statement blocks and branches, not every line, so continuous assignments are not measured and the coverage figure flatters the datapath. ``mlg_top`` and ``mlg_wrapper`` hold only continuous assignments and instances, so no point is counted in them, and the same holds for ``mlg_rtr_core``, ``mlg_rtr_top`` and ``mlg_rtr_wrapper``. The router is written mostly in continuous assignments: the queue's send pointers, close sweep and release, the scheduler's turn and choice, and the output's descriptor queue and flush are not measured, so ``mlg_rtr_queue`` has only 13 line and 10 branch points. Every router point is reached, which says that those blocks run, not that every condition in them was seen.
    * - Long runs under coverage
-     - With three jobs on a machine shared with other work, ``scrub_pass_time_default`` and ``sequence_wrap_small`` ran past the 900 s limit of a coverage run and failed ``make coverage``, and ``fairness_rtr`` took 249 s there and 682 s in a run beside it. They stay within the limit on eight free cores (see CI run time), so the limit holds only on a machine that is not overloaded.
+     - With three jobs on a machine shared with other work, ``scrub_pass_time_default`` and ``sequence_wrap_small`` ran past the 900 s limit of a coverage run and failed ``make coverage``, and ``fairness_rtr`` took 249 s there and 682 s in a run beside it. They stay within the limit on eight free cores (see CI run time), so the limit holds only on a machine that is not overloaded. ``upset_rate_default`` must run two scrub passes at the reset interval, 2,118,786 cycles, and is the longest harness test. Run on its own on a machine shared with other work (load up to 8 on eight cores), it took 505 s and 542 s on the coverage build and 270 s and 305 s on the plain build, so it is the first test to pass the limit on an overloaded machine.
    * - Netlist simulation scope
      - ``make netlist-sim`` runs one test on the synthesized ``mlg_top``, one on the synthesized ``mlg_cmp_top`` and one on the synthesized ``mlg_rtr_top`` of either router build, without timing and with the wrapper in WS_BYPASS. The compressor's test sends only well-formed tiles, apart from one on a masked channel, and injects no ring or block store upset. No wrapper instruction, W_SAFE or reset under traffic runs on the netlist.
    * - Frames-in-flight limit at the top level

@@ -72,7 +72,7 @@ Each point names the test that must reach it.
      - ``tb_memory``
    * - Memory
      - Single and double errors found by lookup, insert, scrubber and host, upset between a RMW's read and write
-     - ``tb_memory``, ``ecc_flips``, ``upsets``, ``scrub_repair``
+     - ``tb_memory``, ``ecc_flips``, ``upsets``, ``upset_rate``, ``scrub_repair``
    * - Memory
      - One and two bits flipped before an insert's read, between its read and write-back, and after it
      - ``rmw_upset``
@@ -231,7 +231,7 @@ Stated targets
    * - Full scrub pass of 2 Mbit in at most 25 ms at the default rate
      - ``scrub_pass_time_default``
    * - Every single-bit error corrected and every double-bit error flagged with upsets every 10,000 cycles
-     - ``upsets_default`` and ``upsets_small``
+     - ``upset_rate_default`` in ``make test``, at the reset scrub interval with 105 upsets (one in five double) through the whole first pass, in any word. Channels 1 and 3 learn two-tile frames, and about half the upsets are aimed at words that they have learned or are about to learn, while all four partitions stay enabled. Each upset keeps clear of tiles in flight, so the model predicts every lookup and insert that meets it, including the invalid tiles and packets that a double causes. The scrubber's progress is known only as an upper bound, so the counters of each source are checked against bounds from the model's tiles, and the singles corrected by inserts and by the scrubber must add up to the singles injected. After the second pass the SRAM must hold no single error and every double, with the degraded state, events and host reads equal to the model. The run corrected all 84 singles (12 by inserts, 72 by the scrubber) and flagged all 21 doubles in 2,118,786 cycles. ``upsets_default`` and ``upsets_small`` place 12 and 5 upsets in unused halves ahead of the walk at four times the reset rate.
 
 Formal properties
 -----------------
