@@ -51,7 +51,7 @@ The architecture was reviewed before any RTL was written, by reviewers who saw o
      - Which reader first finds a single-bit error depends on timing, so one global counter cannot match a model.
      - Minor
      - Error counters per source, and the order is declared free.
-     - Memory unit test, ``ecc_flips`` and ``upsets`` top-level tests (counters checked against the model's bounds).
+     - Memory unit test, ``ecc_flips``, ``upsets`` and ``upset_rate`` top-level tests (counters checked against the model's bounds).
    * - R9
      - The SRAM powers up random, and about 71% of random words decode as double errors.
      - Minor
