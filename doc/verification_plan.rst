@@ -181,7 +181,7 @@ Line and branch coverage
 
 ``make coverage`` builds every unit testbench and every build of the harnesses (default, small, cmp, rtr and rtr_small) with Verilator's line coverage, runs each test once on its fixed seed and merges the counts. Verilator places a point on each statement block and on each side of every ``if``, ``case`` item and conditional operator inside a procedural block. ``dv/coverage/report.py`` counts a point of ``rtl/*.v`` as reached when any instance in any build reached it, and requires 90% of the line points and 90% of the branch points. A build or test that fails, or a run that wrote no counts, fails the check. Points that no test can reach are listed with their reason in ``dv/coverage_waivers``. Today these are only the constant functions that build the SECDED check matrix and the reset partition size, which run at elaboration. The report prints each file's figures, and ``build/coverage/missed.txt`` lists every missed point with its source line.
 
-In a clean ``bash .ci/run`` of this state on eight cores, ``make coverage`` reached 826 of 828 line points (99.7%) and 1,163 of 1,169 branch points (99.4%) of the RTL, with 18 points waived. The missed points are two lines and two branches in ``mlg_learn`` and one branch each in ``mlg_cmp_packer``, ``mlg_enc_weights``, ``mlg_cmp_send`` and ``mlg_cmp_form``. The counts of ``flood_share_rtr_small``, a listed known failure, are merged like those of any other run.
+In a clean ``bash .ci/run`` of this state on eight cores, ``make coverage`` reached 826 of 828 line points (99.7%) and 1,159 of 1,165 branch points (99.4%) of the RTL, with 18 points waived. The missed points are two lines and two branches in ``mlg_learn`` and one branch each in ``mlg_cmp_packer``, ``mlg_enc_weights``, ``mlg_cmp_send`` and ``mlg_cmp_form``. The counts of ``flood_share_rtr_small``, a listed known failure, are merged like those of any other run.
 
 ``make coverage-rtr`` runs the router's harness tests on both builds and its five unit testbenches on their own and checks only ``rtl/mlg_rtr_*.v``, which took 4 minutes 20 seconds and 704 CPU seconds with three jobs on an earlier state, the rebuild of both router harnesses included. The shared units (``mlg_tmr_reg``, the SECDED encoder and decoder, ``mlg_ram_2p`` and the wrapper's parts) are judged in the full run, where the other blocks reach them as well. The router's files reached the figures below in that CI run:
 
@@ -202,7 +202,7 @@ In a clean ``bash .ci/run`` of this state on eight cores, ``make coverage`` reac
      - 22 of 22
    * - ``mlg_rtr_output``
      - 17 of 17
-     - 62 of 62
+     - 58 of 58
    * - ``mlg_rtr_walk``
      - 34 of 34
      - 48 of 48
