@@ -106,7 +106,7 @@ Weaknesses found by review and tests
    * - Compressor sequence count read
      - SEQ_COUNTc shows a packet's sequence count up to four cycles after the packet's first word is presented, as the specification allows for counters.
    * - CI run time
-     - ``bash .ci/run`` runs ``make check-tools`` and then ``make lint elab formal mutants coverage test``, whose goals share one schedule on all cores, with every harness test run once on the instrumented build for both ``make test`` and ``make coverage``. The tests of each harness build start as soon as that build is done, and every lane starts the jobs of ``CHECK_LONGEST`` first, so the run is bound by the total CPU time of its jobs and not by one chain. Two clean runs in fresh clones on eight cores, of this state and of one that differed only in the coverage check's handling of known failures and in documents, took 1,646 s and 1,875 s. The second shared its last 150 s with a layout run. So the run is at the half hour and can pass it. Near their end both runs waited on the instrumented build of ``tb_cmp_coder``, whose generated model is one file of about 105 MB that compiles alone for about ten minutes, and on the instrumented unit tests of the host. Timed one by one on a shared machine, the longest proofs are ``mlg_rtr_queue_bound``, ``mlg_rtr_ring_order``, ``mlg_rtr_service``, ``mlg_enc_maps_order``, ``mlg_memory_service_channels`` and ``mlg_top_contain``, and the longest harness tests ``scrub_pass_time_default`` and ``sequence_wrap_small``.
+     - ``bash .ci/run`` runs ``make check-tools`` and then ``make lint elab formal mutants coverage test``, whose goals share one schedule on all cores, with every harness test run once on the instrumented build for both ``make test`` and ``make coverage``. The tests of each harness build start as soon as that build is done, and every lane starts the jobs of ``CHECK_LONGEST`` first, so the run is bound by the total CPU time of its jobs and not by one chain. A clean run in a fresh clone on eight cores, of this state apart from documents, took 1,773 s, so the run is at the half hour and can pass it on a busier machine. The test ``upset_rate_default``, which runs two scrub passes of the default build, is among the longest jobs and starts first. Near their end both runs waited on the instrumented build of ``tb_cmp_coder``, whose generated model is one file of about 105 MB that compiles alone for about ten minutes, and on the instrumented unit tests of the host. Timed one by one on a shared machine, the longest proofs are ``mlg_rtr_queue_bound``, ``mlg_rtr_ring_order``, ``mlg_rtr_service``, ``mlg_enc_maps_order``, ``mlg_memory_service_channels`` and ``mlg_top_contain``, and the longest harness tests ``scrub_pass_time_default`` and ``sequence_wrap_small``.
    * - Long top-level test
      - ``sequence_wrap_small`` runs 4,207,988 cycles to reach the wrap of the 14-bit sequence count, which is close to the least that the specification allows, because it already sends the smallest frame at one pixel per cycle with no idle time between frames and a token bucket that drops nothing, and the small build has one channel. The test holds ``wrck`` low while the wrapper idles in WS_BYPASS, which saves about a quarter of the evaluations of the design per cycle. It took 350 CPU seconds on the instrumented small build, against 392 s without the hold, with both runs side by side on the same shared machine. That is well under the 900 s limit of a harness run on a free machine, but a machine loaded more than twice over can still stop it.
    * - Disable at a watchdog fire
