@@ -2314,7 +2314,7 @@ The value checked is the field as it would be stored (bits 8:0 of the write data
 
 Every other write is accepted. A route table entry, DEFAULT_ROUTE, QUANTUM and HOLDOFF may change under traffic. A route change applies from the next packet's word 0 as given in Routing, a QUANTUM change from the next turn of that input at that output, and a HOLDOFF change from the next edge, compared with the count as it stands, so a value at or below the count flushes at the next stalled edge.
 
-The counters follow their events with a delay of at most four cycles. At the end of traffic, when every queue is empty, for each input i and output o that the input's packets were routed to, PACKETS_OUTo counts plus FLUSHEDo counts cover every packet queued for o exactly once.
+The counters follow their events with a delay of at most four cycles. At the end of traffic, when every queue is empty and no output presents a word, for each input i and output o that the input's packets were routed to, PACKETS_OUTo counts plus FLUSHEDo counts cover every packet queued for o exactly once.
 
 .. list-table:: Router interrupt causes
    :header-rows: 1
