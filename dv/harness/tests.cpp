@@ -109,27 +109,30 @@ void readback_touched(Bench& bench, int ch) {
   bench.axi_wait_idle(static_cast<uint64_t>(sorted.size()) * 200 + 20000);
 }
 
-namespace {
-
-void wait_pixels(Bench& bench, int ch) {
-  bench.wait_until([&] { return bench.pixels_idle(ch); }, 2000000, "channel " + std::to_string(ch) + " pixels");
-  bench.run(8);
-}
-
-std::vector<uint64_t> random_words(Bench& bench, int n) {
-  std::vector<uint64_t> v(n);
-  for (auto& w : v) w = bench.rng()();
-  return v;
-}
-
 AxiWrite upload(Bench& bench, int word, int beats) {
   AxiWrite w;
   w.id = static_cast<uint32_t>(bench.rng()() & 15);
   w.addr = static_cast<uint32_t>(word) * 8;
   w.len = beats - 1;
-  w.data = random_words(bench, beats);
+  for (int i = 0; i < beats; ++i) w.data.push_back(bench.rng()());
   w.strb.assign(beats, 0xFF);
   return w;
+}
+
+AxiWrite word_write(uint32_t id, int word, uint64_t value) {
+  AxiWrite w;
+  w.id = id;
+  w.addr = static_cast<uint32_t>(word) * 8;
+  w.data = {value};
+  w.strb = {0xFF};
+  return w;
+}
+
+namespace {
+
+void wait_pixels(Bench& bench, int ch) {
+  bench.wait_until([&] { return bench.pixels_idle(ch); }, 2000000, "channel " + std::to_string(ch) + " pixels");
+  bench.run(8);
 }
 
 }  // namespace
@@ -865,14 +868,8 @@ HARNESS_TEST(axi_insert_race, 1500000) {
     bool queued = false;
     bench.on_edge = [&] {
       if (!queued && bench.cycle() >= when) {
-        AxiWrite w;
-        w.id = 7;
-        w.addr = static_cast<uint32_t>(word) * 8;
-        w.len = 0;
-        w.data = {value};
-        w.strb = {0xFF};
         bench.set_axi_model_check(false);
-        bench.axi_queue_write(w);
+        bench.axi_queue_write(word_write(7, word, value));
         queued = true;
       }
     };

@@ -75,5 +75,9 @@ void send(Bench& bench, int ch, const Image& img, const FrameOptions& opt = Fram
 void finish(Bench& bench);
 // Read back through AXI every word the channel's tiles touched
 void readback_touched(Bench& bench, int ch);
+// An AXI write of random words from a word address, with a random ID
+AxiWrite upload(Bench& bench, int word, int beats);
+// A one-beat AXI write of a whole word
+AxiWrite word_write(uint32_t id, int word, uint64_t value);
 
 }  // namespace harness

@@ -175,13 +175,10 @@ HARNESS_TEST(slot_table_change, 400000) {
       }
     }
     if (!pending && gap_max >= 0 && edge >= next_at && bench.axi_idle()) {
-      AxiWrite w;
-      w.id = static_cast<uint32_t>(rng() & 15);
-      w.addr = static_cast<uint32_t>(host_first + static_cast<int>(writes.size() % 256)) * 8;
-      w.len = 0;
-      w.data = {rng()};
-      w.strb = {0xFF};
-      bench.axi_queue_write(w);
+      // two draws in a fixed order
+      const uint32_t id = static_cast<uint32_t>(rng() & 15);
+      const uint64_t value = rng();
+      bench.axi_queue_write(word_write(id, host_first + static_cast<int>(writes.size() % 256), value));
       current = HostWrite();
       pending = true;
     }

@@ -35,16 +35,6 @@ void wait_records(Bench& bench, int ch) {
       400000, "channel " + str(ch) + " records");
 }
 
-AxiWrite upload(Bench& bench, int word, int beats) {
-  AxiWrite w;
-  w.id = static_cast<uint32_t>(bench.rng()() & 15);
-  w.addr = static_cast<uint32_t>(word) * 8;
-  w.len = beats - 1;
-  for (int i = 0; i < beats; ++i) w.data.push_back(bench.rng()());
-  w.strb.assign(beats, 0xFF);
-  return w;
-}
-
 // Program a channel like setup_channel, but leave ENABLE as asked
 void configure(Bench& bench, int ch, const ChannelSetup& s, bool enable) {
   bench.write_ok(ch_reg(ch, 0x08), static_cast<uint32_t>(s.width | (s.height << 16)));

@@ -120,13 +120,7 @@ HARNESS_TEST(upload_after_insert, 2000000) {
         }
       }
       if (!queued && word >= 0 && bench.cycle() >= tile_edge + delay) {
-        AxiWrite w;
-        w.id = 5;
-        w.addr = static_cast<uint32_t>(word) * 8;
-        w.len = 0;
-        w.data = {value};
-        w.strb = {0xFF};
-        bench.axi_queue_write(w);
+        bench.axi_queue_write(word_write(5, word, value));
         queued = true;
       }
     };

@@ -135,16 +135,6 @@ void leave_test_clocking(Bench& bench) {
   bench.wait_init_done();
 }
 
-AxiWrite random_upload(Bench& bench, int word, int beats) {
-  AxiWrite w;
-  w.id = static_cast<uint32_t>(bench.rng()() & 15);
-  w.addr = static_cast<uint32_t>(word) * 8;
-  w.len = beats - 1;
-  for (int i = 0; i < beats; ++i) w.data.push_back(bench.rng()());
-  w.strb.assign(beats, 0xFF);
-  return w;
-}
-
 // Some functional traffic on every port, checked against the model
 void functional_check(Bench& bench) {
   for (int c = 0; c < kChannels; ++c) {
@@ -154,7 +144,7 @@ void functional_check(Bench& bench) {
     setup_channel(bench, c, s);
     send(bench, c, scene_image(bench.rng(), 32, 32));
   }
-  bench.axi_queue_write(random_upload(bench, 64, 16));
+  bench.axi_queue_write(upload(bench, 64, 16));
   AxiRead r;
   r.addr = 64 * 8;
   r.len = 15;
@@ -531,7 +521,7 @@ void queue_bursts(Bench& bench, int count, std::vector<std::pair<int, int>>& upl
   for (int i = 0; i < count; ++i) {
     const int beats = 1 + static_cast<int>(bench.rng()() % static_cast<uint64_t>(longest));
     const int start = shadow_burst_start(bench, beats, false);
-    bench.axi_queue_write(random_upload(bench, start, beats));
+    bench.axi_queue_write(upload(bench, start, beats));
     uploaded.push_back({start, beats});
     AxiRead r;
     r.id = static_cast<uint32_t>(bench.rng()() & 15);
@@ -577,7 +567,7 @@ HARNESS_TEST(wrapper_safe, 3000000) {
   const int quarter = bench.model().partition_words(0) / 4;
   const int read_base = bench.model().partition_first_word(0) + 3 * quarter;
   for (int word = read_base; word < read_base + quarter; word += 64) {
-    bench.axi_queue_write(random_upload(bench, word, 64));
+    bench.axi_queue_write(upload(bench, word, 64));
     uploaded.push_back({word, 64});
   }
   bench.axi_wait_idle(100000);
@@ -676,7 +666,7 @@ void queue_safe_exit(Bench& bench, int wrck_cycles) {
 HARNESS_TEST(wrapper_safe_apb, 600000) {
   start(bench);
   const int first = bench.model().partition_first_word(0);
-  for (int i = 0; i < 4; ++i) bench.axi_queue_write(random_upload(bench, first + 64 * i, 64));
+  for (int i = 0; i < 4; ++i) bench.axi_queue_write(upload(bench, first + 64 * i, 64));
   bench.axi_wait_idle(20000);
 
   // CTRL.CLEAR while held: a second execution would be refused and set the
